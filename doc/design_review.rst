@@ -1,0 +1,202 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could show.
+A second review of the plan added the cases marked R2.
+Every finding below was fixed in the plan before the RTL was written, or is
+marked otherwise.
+The last column names the test or run that covers the case, or says that it is
+not yet written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - The tx keeps its credit state across a link outage. It reserves 9
+       credits for a packet, sends 4 flits, and the link drops. The other 5
+       flits are discarded, only 4 credits ever come back, and the VC leaks
+       credits. A flit lost in the link or a router reset under a running
+       neighbor does the same.
+     - high
+     - Link sessions. Each port has ready_o, and the link comes up only while
+       both ends are ready, which needs an input buffer empty of the old
+       session. Tx credits reload at link-up and rx pending credits are
+       dropped at link-down.
+     - not yet written
+   * - DR-2
+     - Drain stops in the middle of a packet. A credit returns after the
+       header and two flits of a 9-flit packet were discarded, drain ends, and
+       the fourth flit reaches the head of the column buffer with no header.
+       It is never allocated and the column lock is never released.
+     - high
+     - Drain works in whole packets, with a discard-to-tail state per
+       column-buffer VC, and starts and ends only at packet boundaries. The
+       release of a port reset also waits for a tx discard to reach its tail.
+     - not yet written
+   * - DR-3
+     - A 10-flit packet with last on the tenth flit passes the checker, and
+       the payload of a packet with a bad header check is counted again as
+       framing.
+     - medium
+     - Overlength is any tenth flit. A discard-to-last state per VC drops the
+       rest of a bad packet uncounted and still credits it.
+     - not yet written
+   * - DR-4
+     - A truncated packet on a VC that goes quiet is never closed. No first
+       flit follows and the link stays up, so its slots and credits are held
+       for good and it is never counted.
+     - medium
+     - An open-packet timeout closes it and counts it as truncation.
+     - not yet written
+   * - DR-5
+     - The watchdog cannot see a dead link. With the link down and credits
+       still available, packets wait for the link rather than for credits, the
+       timer never starts and the column backs up.
+     - medium
+     - The watchdog timer runs while flits are outstanding or a packet waits,
+       and no credit returns or the link is down.
+     - not yet written
+   * - DR-6
+     - Two output VCs are granted in the same cycle against the same 9 free
+       shared credits. 18 flits go into 9 slots, the downstream drops good
+       flits as overrun and the shared pool leaks.
+     - high
+     - At most one packet start per cycle per output draws on the credit
+       state, and an assertion checks that shared credits in use never exceed
+       the shared size.
+     - not yet written
+   * - DR-7
+     - A queue holding one packet has its last slot read in the cycle a new
+       packet is appended through the tail's next pointer. The scheduler has
+       already used the old pointer, so the new packet is lost or a freed slot
+       is read.
+     - high
+     - Head, tail and empty of each queue are flops. An append to an empty
+       queue, or in the cycle its tail is read, loads the head from the chain.
+       A slot is freed only after its next pointer is used.
+     - not yet written
+   * - DR-8
+     - The next output VC owner is chosen only after the tail leaves, so back
+       to back packets on one VC lose a cycle each and run at 5/6 of line rate
+       or less. The subswitch lock has the same bubble.
+     - high
+     - The output chooses the next owner while the tail is in flight, the
+       subswitch hands the lock over at the tail's grant, and a header may
+       follow its own row buffer's tail.
+     - not yet written
+   * - DR-9
+     - The input interleaves two queues flit by flit, so a packet that won an
+       idle output trickles at half rate while another packet waits for that
+       output.
+     - medium
+     - The input scheduler is packet-granular, and the row buffer gives
+       weight to the VC that holds a column lock (see R2-1 for the order).
+     - not yet written
+   * - DR-10
+     - Every input of a Clos switch picks the up port that looked least
+       congested a few cycles ago, so about 500 flits land on one port before
+       they all move on together.
+     - medium
+     - Each input draws two up ports at random and takes the less congested.
+     - not yet written
+   * - DR-11
+     - The watchdog starts late. Credits stop while about 246 remain, no
+       packet waits until they run out, and the first discard comes about 250
+       cycles after the timeout plus 64.
+     - high
+     - The timer runs while flits are outstanding and no credit returns.
+     - not yet written
+   * - DR-12
+     - Allocation gated by credits starves long packets. At a slow port a
+       1-flit head always fits the one free credit, so a 9-flit head never
+       sees 9.
+     - high
+     - The next owner of an output VC is chosen without regard to credits and
+       keeps its claim until credits cover its length.
+     - not yet written
+   * - DR-13
+     - A flat radix-16 layout is about 500,000 cells and takes 16 hours or
+       more to route. Flat synthesis of the full size is about 3 million
+       cells.
+     - medium
+     - Layout runs unit by unit at radix-16 parameters, and full-size
+       synthesis keeps the tile hierarchy.
+     - not yet written
+   * - DR-14
+     - The row and column credit loops close with no slack. One more register
+       on a credit wire makes a loop of 10 cycles against a depth of 8, and a
+       single VC gets at most 80% of line rate.
+     - medium
+     - The loop length may not exceed the per-VC depth. Timing registers go
+       outside the loops, or the depth grows with the loop.
+     - not yet written
+   * - DR-15
+     - A dragonfly router fed from terminal ports with one message class puts
+       all traffic on one VC, which caps throughput.
+     - medium
+     - DR-8, DR-9 and DR-14 remove the per-packet bubbles, and the acceptance
+       run reports the single-VC figure beside the spread one.
+     - not yet written
+   * - R2-1
+     - One row buffer streams VC a to output row 0 back to back, and VC b
+       holds one packet for an idle row. Because the lock passes to the next
+       VC a packet at each tail, VC a always holds a lock and always wins the
+       input stage, so VC b waits as long as the stream lasts.
+     - high
+     - The input stage ranks eligible VCs by age first. Lock ownership only
+       breaks ties, then round robin.
+     - not yet written
+   * - R2-2
+     - A link stays down longer than the watchdog timeout, every VC with
+       traffic enters drain, and after link-up no credit can return because
+       drain discards every packet before it starts. The port discards good
+       traffic until software steps in.
+     - high
+     - Link-up ends drain on every VC of the port at a packet boundary and
+       restarts the watchdog timers.
+     - not yet written
+   * - R2-3
+     - After reset the links come up before software has written the route
+       tables. Lookups read random RAM words, about a third of which pass
+       SECDED, and good packets leave on random ports.
+     - high
+     - The port reset bit resets to 1, so ready_o stays low until software has
+       loaded and committed the tables and cleared it.
+     - not yet written
+   * - R2-4
+     - A packet loses its tail and the open-packet timeout counts it. Its VC
+       is in discard-to-last, so the next good packet on that VC is dropped
+       whole without a count.
+     - high
+     - A first flit on a VC in discard-to-last ends the discard and starts a
+       new packet with all the normal checks. The VC enters discard-to-last
+       after an open-packet timeout.
+     - not yet written
+   * - R2-5
+     - During a table update two routers of one group send a destination to
+       each other over local ports at the same level. Each input fills with
+       packets routed back, and the pair deadlocks until the watchdog
+       discards good packets. An up-to-up turn in the Clos build does the
+       same.
+     - high
+     - The route unit discards and counts (bad turn) any packet that would
+       go from a local port to a local port, or from an up port to an up
+       port.
+     - not yet written
+   * - R2-6
+     - A neighbor built like this router debits every VC, including one that
+       is illegal here. Flits dropped for an illegal VC are never credited, so
+       its shared pool drains by one credit per such flit and its good VCs
+       end up held to their reserve.
+     - medium
+     - Every flit dropped for an illegal VC is credited on the VC number it
+       arrived on. A neighbor that never debited it clips the return as an
+       excess credit. Only overrun flits go uncredited.
+     - not yet written

@@ -1,0 +1,576 @@
+Interface
+=========
+
+Okeechobee-RTR is seen from outside through one flit port per router port,
+one APB4 slave and one interrupt line. Everything runs on ``clk_i``. This
+document gives what a user or a testbench needs at those pins. The behaviour
+of the units behind them is in the microarchitecture notes.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Meaning
+   * - ``Build``
+     - 0 (dragonfly), 1 (folded Clos)
+     - Route unit and VC policy of the shipped build
+   * - ``NumRows``, ``NumCols``
+     - 8 x 8 (product), 4 x 4, 2 x 2
+     - Tile array. The router has ``NumPorts = NumRows * NumCols`` ports
+
+Port ``p`` sits in tile row ``p / NumCols`` and column ``p % NumCols``.
+
+Pins
+----
+
+Per-port signals are packed arrays indexed by port number. The structs are
+defined in ``okr_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - Core clock, 400 MHz
+   * - ``rst_ni``
+     - in
+     - logic
+     - Asynchronous reset, active low, released synchronously inside
+   * - ``rx_flit_i[p]``
+     - in
+     - ``link_flit_t``
+     - Received flit: ``valid``, ``first``, ``last``, ``vc`` (3 bits),
+       ``poison``, ``data`` (256 bits)
+   * - ``rx_credit_o[p]``
+     - out
+     - ``link_credit_t``
+     - Credit return to the upstream: ``valid``, ``vc``, ``count`` (1 to 15)
+   * - ``tx_flit_o[p]``
+     - out
+     - ``link_flit_t``
+     - Transmitted flit, same fields as rx. ``poison`` is always low
+   * - ``tx_credit_i[p]``
+     - in
+     - ``link_credit_t``
+     - Credit return from the downstream
+   * - ``link_up_i[p]``
+     - in
+     - logic
+     - The link layer has a session up on this port
+   * - ``ready_o[p]``
+     - out
+     - logic
+     - The port can start a new session
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - logic
+     - APB4 control
+   * - ``paddr_i``, ``pwdata_i``
+     - in
+     - 32 bits
+     - APB4 address and write data
+   * - ``pstrb_i``
+     - in
+     - 4 bits
+     - APB4 write strobes
+   * - ``pprot_i``
+     - in
+     - 3 bits
+     - APB4 protection. Bit 0 set means privileged
+   * - ``prdata_o``
+     - out
+     - 32 bits
+     - APB4 read data
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - logic
+     - APB4 ready and error
+   * - ``irq_o``
+     - out
+     - logic
+     - Level interrupt
+
+All outputs are driven from registers.
+
+Packets
+-------
+
+A packet is one header flit followed by zero to eight payload flits, so its
+length is 1 to 9 flits. The header flit has ``first`` set and the final flit
+has ``last`` set. A 1-flit packet has both. Flits of one packet travel on one
+VC, and flits of different VCs may interleave on a link.
+
+The header fields sit in the low 32 bits of the first flit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 19:0
+     - ``dest``
+     - Destination
+   * - 20
+     - ``mclass``
+     - Message class
+   * - 22:21
+     - ``tclass``
+     - Traffic class
+   * - 23
+     - ``ordered``
+     - The packet belongs to an ordered flow
+   * - 31:24
+     - ``check``
+     - Header check over bits 23 to 0
+
+The header check is a CRC-8 with polynomial x^8 + x^2 + x + 1 (0x07), initial
+value zero, no reflection and no final inversion. Bits 23 down to 0 are shifted
+in, bit 23 first. Bits 255 to 32 of the header flit and every payload flit are
+carried unchanged.
+
+The destination is split by the global ``ROUTE_CTRL`` fields ``term_bits`` and
+``switch_bits``:
+
+* terminal = ``dest[term_bits-1:0]``
+* switch = ``(dest >> term_bits)`` masked to ``switch_bits`` bits
+* group = ``(dest >> (term_bits + switch_bits))`` masked to 10 bits
+
+The switch and terminal tables have 64 entries and are indexed by the low six
+bits of their field.
+
+Virtual channels
+----------------
+
+Dragonfly build. The VC is ``{mclass, level}`` with ``vc[2] = mclass`` and
+``vc[1:0]`` the level. A port accepts the levels of its role: terminal 0,
+local 0 to 2, global 0 and 1. A packet that arrived on a global port has its
+level raised by one. It leaves on a local port at that level (at most 2), on a
+global port at that level (at most 1) and on a terminal port at level 0. A
+packet whose level would be too high is discarded as bad VC.
+
+Folded Clos build. The VC is ``{tclass, mclass}`` with ``vc[2:1] = tclass``
+and ``vc[0] = mclass``. All eight VCs are legal by role.
+
+In both builds the per-port ``legal_vcs`` mask also applies. A flit on a VC
+that is not legal is dropped and counted as bad VC once per packet.
+
+Routing
+-------
+
+A route table entry has 14 data bits: ``valid`` (13), ``second_valid`` (12),
+``cand1`` (11:6) and ``cand0`` (5:0). Candidates are port numbers. An entry
+with ``valid`` clear, or a chosen candidate at or above ``NumPorts``, gives the
+unknown-destination cause.
+
+Dragonfly build. A destination outside this router's group (``COORD.my_group``)
+uses the group table. A destination in the group but at another switch
+(``COORD.my_switch``) uses the switch table. Otherwise the terminal table
+gives the port. A packet that enters on a local port and would leave on a
+local port is discarded with the bad-turn cause.
+
+Folded Clos build. The switch level ``ROUTE_CTRL.clos_level`` decides what is
+below this switch. At level 0 a destination with this group and this switch
+is below and uses the terminal table. At level 1 a destination with this group
+is below and uses the switch table. At level 2 every destination is below and
+uses the group table. Any other packet goes up, to one of the ports whose role
+is up. A packet from an up port that would leave on an up port is discarded
+with the bad-turn cause.
+
+Ordered packets take a fixed choice among the valid candidates (or the up
+ports), from a hash of the input port, the destination and the traffic class.
+Such a flow stays in order while its route does not change. A table commit
+that changes its route can reorder it, so software quiesces an ordered flow
+before such a commit.
+
+Credits and link sessions
+-------------------------
+
+Each port's input buffer holds 256 flits. Every VC has 9 reserved slots, and
+the other 184 are shared. A flit takes a slot of its VC's reserve first and a
+shared slot beyond it. A slot returned to a VC with more than 9 slots in use
+goes back to the shared pool. The upstream is expected to keep the same
+accounting, so its view agrees with the buffer exactly. On the tx side the
+reserve and shared sizes are per-port registers with reset values 9 and 184.
+
+A session starts when ``link_up_i`` is seen high while ``ready_o`` is high, and
+ends when ``link_up_i`` falls or port reset is set. The link layer must bring
+a link up only while both ends are ready, and take it down when either end
+drops ready. ``ready_o`` is high when the router is out of reset, the port is
+not in port reset, its input buffer holds nothing of the previous session,
+and no tx discard is in the middle of a packet.
+
+Within a session the credits are exact:
+
+* Every flit received on any VC is credited back exactly once, when its slot
+  is freed or, for a flit that is dropped, when it is dropped.
+* A flit that finds no reserved or shared slot for its VC is an overrun. It is
+  dropped and not credited.
+* Credits are returned as (VC, count) pairs, at most one per cycle, with a
+  count of 1 to 15. Credits pending for several VCs are sent round robin.
+
+At the end of a session the rx drops its pending credits, discards every open
+packet (one link-down count each) and lets released packets drain through the
+router without credit. ``ready_o`` rises again when the buffer is empty. Flits
+received outside a session are ignored. At link-down the tx discards the rest
+of a packet in progress, counts it, and sends nothing until the next link-up.
+At link-up the tx credit state returns to its reset values.
+
+A credit return from the downstream beyond what is outstanding on that VC is
+clipped and counted as excess credit. This includes a return on a VC with
+nothing outstanding.
+
+Faults at ingress
+-----------------
+
+Each packet is classified once, by the first fault in arrival order, and
+discarded whole. Its remaining flits are dropped without another count, and
+still credited unless they are overruns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Number
+     - Condition
+   * - header check
+     - 1
+     - The header check does not match
+   * - poison
+     - 2
+     - ``poison`` set on any flit of the packet
+   * - overlength
+     - 3
+     - A tenth flit arrives, with or without ``last``
+   * - truncation
+     - 4
+     - A first flit arrives on a VC with an open packet (the open packet is
+       counted), or an open VC sees no flit for ``OPEN_TIMEOUT`` cycles
+   * - bad VC
+     - 5
+     - The VC is not legal at this port, or the level would overflow
+   * - destination range
+     - 6
+     - ``dest`` is above ``DEST_LIMIT``
+   * - framing
+     - 7
+     - Flits without ``first`` on a VC with no open packet, one count per run
+   * - link down
+     - 8
+     - A packet is open when its session ends
+   * - overrun
+     - 9
+     - A flit finds no slot for its VC
+   * - unknown destination
+     - 10
+     - Invalid table entry or candidate out of range
+   * - table uncorrectable
+     - 11
+     - Double-bit error in the table entry
+   * - bad turn
+     - 12
+     - Local to local (dragonfly) or up to up (Clos)
+
+A first flit on a VC that is discarding the rest of a bad packet ends the
+discard and starts a new packet, which gets every check. After an open-packet
+timeout the VC discards until the next first flit, without further counts.
+
+Other counted events:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Number
+     - Condition
+   * - table corrected
+     - 13
+     - Single-bit error in a table entry, corrected
+   * - excess credit
+     - 14
+     - Credit return beyond the outstanding count
+   * - drain
+     - 15
+     - Packet discarded by the stuck-output watchdog
+   * - tx link down
+     - 16
+     - Packet cut short at the tx by link-down
+   * - tx port reset
+     - 17
+     - Packet discarded at the tx during port reset
+   * - double allocation
+     - 18
+     - Input buffer slot allocated while owned
+   * - double free
+     - 19
+     - Input buffer slot freed while free
+   * - leak
+     - 20
+     - Input buffer idle for ``LEAK_TIMEOUT`` cycles with slots owned
+
+Reset
+-----
+
+While ``rst_ni`` is low, and until its synchronized release two cycles after
+it rises, no port accepts a transfer. rx flits are ignored, no credits are
+sent, ``tx_flit_o.valid``, ``ready_o`` and ``pready_o`` are low, and
+``irq_o`` is low. Control state is reset and RAM contents are not.
+
+Every port leaves reset in port reset (``CTRL.port_reset`` = 1), so no link
+comes up before software has written and committed the route tables and
+cleared the bit. Port reset on one port does not disturb the others. While it
+is set, ``ready_o`` is low, rx flits are dropped without credit and the tx
+discards whole packets that reach it. After it is cleared, ``ready_o`` rises
+once the input buffer is empty and no tx discard is in the middle of a packet.
+
+Registers
+---------
+
+The APB4 slave decodes the low 18 bits of ``paddr_i``, and higher address bits
+must be zero. Accesses are 32 bits wide and word aligned. ``pready_o`` is held
+low while the request travels to the tiles and back, so every access has at
+least one wait state. ``pslverr_o`` is set, read data is zero and nothing is
+written for:
+
+* an address that maps to no register, including a port at or above
+  ``NumPorts`` and a table index beyond the table;
+* a write to a read-only register;
+* a write with ``pprot_i[0]`` clear (unprivileged);
+* a read with ``pstrb_i`` not zero.
+
+Read-write registers honour ``pstrb_i``. Counters are 32 bits, saturate at the
+maximum and clear on any write. Reset values not listed are zero.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4F4B5201
+     - Identity
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - per build
+     - [0] build (0 dragonfly, 1 Clos), [11:8] ``NumRows``, [15:12] ``NumCols``
+   * - 0x008
+     - ``TABLE_BANK``
+     - RW
+     - 0
+     - [0] active table bank. Writing the other value commits the shadow bank
+   * - 0x00C
+     - ``ROUTE_CTRL``
+     - RW
+     - 0x00000001
+     - [0] adaptive routing enable, [7:4] ``term_bits``, [11:8]
+       ``switch_bits``, [13:12] ``clos_level``
+   * - 0x010
+     - ``COORD``
+     - RW
+     - 0
+     - [9:0] ``my_group``, [21:16] ``my_switch``
+   * - 0x014
+     - ``DF_BIAS``
+     - RW
+     - 0
+     - [3:0] bias against the non-minimal path
+   * - 0x018
+     - ``CLOS_WEIGHTS``
+     - RW
+     - 0x01010101
+     - Byte t is the weight of traffic class t
+   * - 0x01C
+     - ``ECC_INJECT``
+     - RW
+     - 0
+     - [19:0] mask XORed into every table codeword written
+   * - 0x020 + 4i
+     - ``CONG_THRESH0`` to ``6``
+     - RW
+     - 32 (i + 1)
+     - [9:0] congestion threshold i
+   * - 0x040
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Bit n is set when any port counts cause n (1 to 20), bit 31 when an
+       error record is lost
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits. ``irq_o`` is the OR of status and enable
+   * - 0x048
+     - ``LOG_COUNT``
+     - RO
+     - 0
+     - Records in the error log (depth 16)
+   * - 0x04C
+     - ``LOG_DATA``
+     - RO
+     - 0
+     - [31] valid, [29:24] port, [20:16] cause, [15:0] detail. A read pops
+       the oldest record
+   * - 0x050
+     - ``LOG_LOST``
+     - RW
+     - 0
+     - Records lost. Any write clears it
+   * - 0x100 + 4k
+     - ``ROLES0`` to ``3``
+     - RW
+     - 0
+     - Port p's role at ``ROLES[p / 16]`` bits [2 (p % 16) + 1 : 2 (p % 16)]:
+       0 terminal or down, 1 local, 2 global, 3 up
+
+Per-port registers
+~~~~~~~~~~~~~~~~~~
+
+Port p's registers start at 0x10000 + 0x100 p.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CTRL``
+     - RW
+     - 0x0000FF01
+     - [0] port reset, [15:8] legal VC mask
+   * - 0x04
+     - ``DEST_LIMIT``
+     - RW
+     - 0x000FFFFF
+     - [19:0] highest legal destination
+   * - 0x08
+     - ``DS_CREDITS``
+     - RW
+     - 0x00B80009
+     - [7:0] downstream reserve per VC, [24:16] downstream shared pool
+   * - 0x0C
+     - ``WDOG_TIMEOUT``
+     - RW
+     - 0x00000400
+     - [15:0] stuck-output timeout in cycles, 0 disables
+   * - 0x10
+     - ``OPEN_TIMEOUT``
+     - RW
+     - 0x00000100
+     - [15:0] open-packet timeout in cycles, 0 disables
+   * - 0x14
+     - ``LEAK_TIMEOUT``
+     - RW
+     - 0x00001000
+     - [15:0] idle time before a leak is reported, 0 disables
+   * - 0x18
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ready, [1] rx session, [2] tx session, [15:8] VCs in drain
+   * - 0x1C
+     - ``BUF_STATUS``
+     - RO
+     - 0x01000000
+     - [8:0] input buffer slots owned, [24:16] slots on the free lists
+   * - 0x20
+     - ``DRAIN_CLEAR``
+     - WO
+     - 0
+     - Writing a one to bit v ends drain on VC v
+   * - 0x24
+     - ``TX_CREDIT_STATUS``
+     - RO
+     - 0
+     - [8:0] downstream credits in use, [16] tx busy
+   * - 0x40 + 4n
+     - ``COUNT_CAUSE[n]``
+     - RO, write clears
+     - 0
+     - Packets counted for cause n, n = 1 to 20
+   * - 0xA0
+     - ``RX_PKTS``
+     - RO, write clears
+     - 0
+     - Packets released from the input buffer
+   * - 0xA4
+     - ``RX_FLITS``
+     - RO, write clears
+     - 0
+     - Flits received in session
+   * - 0xA8
+     - ``TX_PKTS``
+     - RO, write clears
+     - 0
+     - Packets sent
+   * - 0xAC
+     - ``TX_FLITS``
+     - RO, write clears
+     - 0
+     - Flits sent
+
+Route tables
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Table
+     - Entries
+   * - 0x20000 + 4i
+     - group
+     - 1024
+   * - 0x21000 + 4i
+     - switch
+     - 64
+   * - 0x21100 + 4i
+     - terminal
+     - 64
+
+A write sets bits [13:0] of the entry in the shadow bank of every port. The
+hardware adds the SECDED check bits and XORs ``ECC_INJECT`` into the codeword.
+A read returns the 20-bit codeword ``{check[5:0], entry[13:0]}`` from port 0's
+shadow bank.
+
+Requests that meet
+------------------
+
+* Table commit and lookups. A lookup samples the bank select once, in its
+  first stage, and reads that bank to the end. After a commit every table
+  access waits 16 cycles, so no write can reach a bank that a lookup still
+  reads. A lookup that starts in the cycle the commit takes effect uses the
+  new bank.
+* Table write and read of the same entry. APB has one access in flight, so
+  the two never overlap.
+* Counter increment and clear in the same cycle. The clear wins, and that
+  cycle's increment is lost.
+* ``IRQ_STATUS`` set and W1C clear of the same bit in the same cycle. The set
+  wins.
+* ``LOG_DATA`` pop and a new record in the same cycle. Both happen.
+* Port reset written while packets are in flight. The rx drops from the next
+  cycle. A packet that the tx has started continues to its tail as a discard,
+  and every later packet is discarded whole.
+* Link-down in the cycle a flit arrives. The flit is outside the session and
+  is ignored.

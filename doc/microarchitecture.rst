@@ -1,0 +1,238 @@
+Microarchitecture
+=================
+
+Okeechobee-RTR is a radix-64 virtual cut-through router built as an 8 by 8
+array of identical tiles. Tile (r, c) owns input port r * 8 + c and the output
+port of the same number. It also holds the row buffers for the eight inputs of
+its row, an 8 by 8 subswitch, and the column buffers of its output. A packet
+from input (ri, ci) to output (ro, co) crosses exactly three buffers:
+
+#. the input buffer at tile (ri, ci),
+#. the row buffer for input ci at tile (ri, co),
+#. the column buffer for row ri at tile (ro, co).
+
+No flat 64-way crossbar or allocator exists. The largest arbiter on the data
+path is 8 to 1, plus the 64-queue input scheduler, which is local to one port.
+The tile count is a parameter. Radix 64 is the product, radix 16 (4 by 4) is
+the size for layout, and radix 4 (2 by 2) serves fast tests and formal.
+
+::
+
+   rx port (ri,ci)                                              tx port (ro,co)
+        |                                                            ^
+   +----v-----------+   row bus of input ci    +--------------+      |
+   | ingress check  |------------------------->| row buffer ci|      |
+   | input buffer   |   (one flit per cycle,   | at (ri,co)   |      |
+   | route unit     |    to any tile of row ri)+------+-------+      |
+   +----------------+                                 |              |
+        ^ row credits (per output VC)         subswitch at (ri,co)   |
+        +-----------------------------------------+   | column channel
+                                                      v  toward row ro
+                                             +------------------+    |
+                                             | column buffer ri |----+
+                                             | at (ro,co)       | output VC
+                                             +------------------+ allocation
+
+There is one clock, ``clk_i`` at 400 MHz, and one asynchronous active-low
+reset. Reset assertion is asynchronous, and its release is synchronized at
+the top. Every signal that crosses between tiles is registered at the
+receiving tile, so the top level is wiring only.
+
+Packet path
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Unit
+     - Action
+   * - 1
+     - ingress checker
+     - per-VC framing and header checks, the flit is written or dropped
+   * - 2
+     - input buffer
+     - the flit is linked into the open packet of its VC
+   * - 3
+     - route unit
+     - the header is looked up while the payload arrives
+   * - 4
+     - input buffer
+     - on the last flit and a finished route, the packet is released whole or
+       discarded whole
+   * - 5
+     - input scheduler
+     - a released packet goes to its row buffer one flit per cycle, against
+       row credits
+   * - 6
+     - row buffer and subswitch
+     - separable allocation onto the column channel of the output row
+   * - 7
+     - column buffer and output port
+     - output VC allocation, then the packet starts once the downstream has
+       credits for its whole length
+
+A packet leaves the input buffer only after its last flit has passed the
+checker and its route is known. That is how bad packets are discarded whole,
+and a late fault such as poisoned payload, overlength or link-down never
+leaves a stub downstream. After release the router is cut-through. Row and
+column buffers forward a flit before the tail of its packet arrives, and an
+output starts a packet before all of it is in the column buffer. Between
+routers the flow control is virtual cut-through. An output starts a packet
+only when the downstream VC has credits for the whole packet, whose length is
+exact because it is known at release.
+
+Inside the router every flit carries the output row and column, the output
+VC, first and last marks, the packet length and the arrival time of its
+header (``okr_pkg::flit_side_t``). Row and column buffers are indexed by the
+output VC. The input buffer's accounting stays by input VC, because the
+upstream's credits are for input VCs.
+
+Ingress checker
+---------------
+
+The checker keeps one state per input VC: closed, open, or discard-to-last.
+It classifies each packet once, by the first fault found in arrival order,
+with the causes listed in the interface document. Once a packet is found bad
+its VC enters discard-to-last, and the rest of the packet is dropped without
+another count. A first flit on a VC in discard-to-last ends the discard and
+starts a new packet with every check. A packet found bad before its header is
+written writes nothing. A packet found bad later has its written flits
+returned to the free lists by the discard walker.
+
+The checker also owns the accounting of the input buffer by input VC (9
+reserved slots per VC, then the 184 shared ones) and the coalesced credit
+return. Every flit received in a session is credited exactly once, when its
+slot is freed or when it is dropped. A flit dropped because its VC is not
+legal is credited on the VC number it arrived on, because a neighbor built
+like this router has debited that VC. Only overrun flits go uncredited.
+
+Route results come back a fixed number of cycles after their header, in
+order. Several closed packets of one VC can wait for their results, for
+example 1-flit packets back to back. The checker decides the packets of one
+VC in arrival order and tells the input buffer to release or discard the
+oldest closed packet of that VC.
+
+Input buffer
+------------
+
+The buffer holds 256 flits of 256 bits in four single-port banks of 64. The
+scheduler's read bank for a cycle is known from a register at the start of
+that cycle, and the write goes to another bank with a free slot. If only the
+read's bank has space, the read yields that cycle. Writes are never refused
+for bank reasons.
+
+Each bank has a free list, and an ownership bitmap covers all 256 slots.
+Allocating an owned slot or freeing a free one is logged with the slot number.
+A buffer that stays idle for ``LEAK_TIMEOUT`` cycles with slots still owned
+reports a leak.
+
+A next-slot array links the flits. The packet being received on each VC is a
+private chain. At release the chain is appended to one of 64 queues, one per
+output VC and output column, whose head, tail and empty flags are flops. An
+append to an empty queue loads the head. An append in the cycle that the
+queue's last slot is read also loads the head, from the chain rather than
+through the next pointer of the slot being freed. A slot is freed only after
+its next pointer has been used. A discarded chain goes to a walker that
+returns one slot per cycle to the free lists beside the read side.
+
+The scheduler is packet-granular. It picks one of the 64 queues, round robin,
+whose head packet has a row credit for its output VC and column, and stays on
+that packet until its tail so that it reaches the output at line rate. It
+moves to another queue only while the current one has no row credit. Because
+the queues are per output column and output VC, a packet blocked toward one
+column never holds up a packet of the same VC toward another column.
+
+Route unit
+----------
+
+Each port has its own copy of the group (1024 entries), switch (64) and
+terminal (64) tables, so that every port can look up one header per cycle.
+APB writes go to every copy. Each table has two banks. Lookups read only the
+active bank, and APB reads and writes reach only the shadow bank, so each
+bank is a single-port RAM. A lookup samples the bank select once, in its
+first stage. After a commit the CSR block holds table accesses for 16 cycles,
+longer than any lookup. A commit does not copy the tables, so software
+rewrites the new shadow bank.
+
+Entries carry six SECDED check bits. A single-bit error is corrected, counted
+and logged, and a double-bit error discards the packet with its own cause.
+The lookup takes five cycles: table read, correction, candidate choice and
+output VC. The routing rules and the VC policy of both builds are in the
+interface document.
+
+The dragonfly VC order is local0 < global0 < local1 < global1 < local2. It has
+no cycle as long as a packet never takes two local hops at one level, so the
+route unit discards a packet that would turn from a local port to a local
+port. Such a turn can only come from tables that disagree during an update.
+The Clos build discards an up to up turn for the same reason.
+
+Congestion state
+----------------
+
+Each output computes a 3-bit level, the number of the seven
+``CONG_THRESH`` values that its downstream credits in use plus its
+column-buffer occupancy exceed. Levels are gathered along each column and
+then broadcast along each row through registers, so that every tile holds all
+64 levels, at most 4 cycles old.
+
+Row buffers and subswitch
+-------------------------
+
+Each tile has eight row buffers, one per input of its row, each 8 VCs by 8
+flits in a two-port RAM. A flit reaches the allocator in the cycle it is in
+the row-bus register, so an empty row buffer adds no cycle. A row credit goes
+back to the input at the allocation grant that frees its entry.
+
+A column buffer VC must not interleave two packets, so the subswitch locks
+each (output row, VC) to one row buffer from header to tail. The lock passes
+to the next packet in the cycle the tail is granted, and a header may follow
+its own row buffer's tail with no gap.
+
+Allocation is separable and input first. Each row buffer picks one eligible
+VC by age (the wrapped difference between now and the header's arrival time),
+with lock ownership breaking ties and round robin after that. Each column
+channel then picks one row buffer by age and round robin. Credits and locks
+are updated at grant. Ranking by age before the lock keeps a VC that streams
+back-to-back packets, and so always holds a lock, from starving the other VCs
+of its row buffer.
+
+Column buffers and output port
+------------------------------
+
+Each output has eight column buffers, one per source row, each 8 VCs by 8
+flits. For each output VC the next owner is chosen round robin among the
+column buffers whose head starts a packet, without regard to credits. The
+owner starts when the VC is free and the downstream has credits for its whole
+length, and it keeps its claim while it waits, so a 9-flit packet is not
+starved by 1-flit packets. The next owner is chosen while the current tail is
+in flight, so the VC changes hands without an idle cycle. At most one packet
+start per cycle draws on the credit state, so two VCs can never both be
+granted against the same shared credits. The VC stays owned until the tail,
+so packets never interleave within an output VC.
+
+The link carries one flit per cycle from the owned VCs with a flit ready,
+round robin in the dragonfly build and deficit round robin in flits, weighted
+by traffic class, in the Clos build.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - Port rate
+     - 256 bits x 400 MHz = 102.4 Gb/s per port
+   * - Accepted throughput, uniform random, 1/5/9-flit mix, full load
+     - at least 80% of port rate
+   * - Zero-load latency, header in to header out
+     - at most 24 cycles for every packet length
+   * - Row and column credit loops
+     - no longer than the per-VC depth of 8
+   * - Stuck-output discard
+     - within the timeout plus 64 cycles
+
+The measured figures are in the README, each with the make target that
+measured it.

@@ -1,0 +1,175 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into the mutant table, and run them against their tests.
+
+The faults are deliberate test bugs. Each is applied to a copy of the repository,
+never to the product.
+"""
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# Fault operators, tried in this order on a drawn line.
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+    (r" >= ", " > "),
+    (r"\+ *1'b1", "- 1'b1"),
+    (r"\+ 1\b", "+ 2"),
+    (r"- 1\b", "- 2"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"\|", "&"),
+    (r"&", "|"),
+    (r"!(?=[a-z_(])", ""),
+    (r"~(?=[a-z_(])", ""),
+]
+
+CONTROL = re.compile(r"\b(if|else|case)\b|valid|ready|grant|state|credit|lock|empty|full|"
+                     r"owner|drain|session|count|_q\b")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|"
+                  r"typedef|logic|end|begin|always|assign\s+\w+\s*=\s*'0;)|OKR_ASSERT|OKR_COVER|"
+                  r"\$error|\$display")
+
+
+def candidate_lines(unit_dirs):
+    control, data = [], []
+    for unit in unit_dirs:
+        for name in sorted(os.listdir(os.path.join("rtl", unit))):
+            if not name.endswith(".sv"):
+                continue
+            path = os.path.join("rtl", unit, name)
+            with open(path) as handle:
+                for number, text in enumerate(handle, 1):
+                    if not text.strip() or SKIP.search(text):
+                        continue
+                    if mutate(text) is None:
+                        continue
+                    entry = (unit, path, number)
+                    (control if CONTROL.search(text) else data).append(entry)
+    return control, data
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        if re.search(pattern, text):
+            return re.sub(pattern, replacement, text, count=1)
+    return None
+
+
+def shuf(entries, seed, count):
+    lines = "\n".join(f"{u}\t{p}\t{n}" for u, p, n in entries) + "\n"
+    source = f"<(yes {seed})"
+    result = subprocess.run(["bash", "-c", f"shuf -n {count} --random-source={source}"],
+                            input=lines, capture_output=True, text=True, check=True)
+    return [tuple(l.split("\t")) for l in result.stdout.splitlines()]
+
+
+def load():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def save(rows):
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = load()
+    taken = {(r["file"], r["line"]) for r in rows}
+    control, data = candidate_lines(args.units)
+    control = [e for e in control if (e[1], str(e[2])) not in taken]
+    data = [e for e in data if (e[1], str(e[2])) not in taken]
+    half = args.count // 2
+    picked = [("control", e) for e in shuf(control, args.seed, half)]
+    picked += [("data", e) for e in shuf(data, args.seed, args.count - half)]
+    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
+    for kind, (unit, path, number) in picked:
+        with open(path) as handle:
+            old = handle.read().splitlines()[int(number) - 1]
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": path,
+                     "line": number, "old": old.strip(), "new": mutate(old).strip(),
+                     "test": args.test})
+        next_id += 1
+    save(rows)
+    print(f"{len(picked)} rows added to {TABLE}")
+
+
+def apply(row, root):
+    path = os.path.join(root, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def run(args):
+    rows = [r for r in load() if not args.units or r["unit"] in args.units]
+    if not rows:
+        sys.exit("no mutants selected")
+    survivors = 0
+    for row in rows:
+        work = os.path.join("build", "mutants", row["id"])
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+        if not apply(row, work):
+            print(f"{row['id']} GONE     line no longer matches, {row['file']}:{row['line']}")
+            survivors += 1
+            continue
+        result = subprocess.run(["python3", "scripts/run_tests.py", "--out", "build/test",
+                                 "--only", row["test"], "--jobs", str(args.jobs)],
+                                cwd=work, capture_output=True, text=True)
+        text = result.stdout
+        killed = "FAIL " in text and "build failed" not in text
+        if "BUILD FAILED" in text:
+            status = "NOBUILD "
+            survivors += 1
+        elif killed:
+            status = "KILLED  "
+        else:
+            status = "SURVIVED"
+            survivors += 1
+        print(f"{row['id']} {status} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}",
+              flush=True)
+    print(f"{len(rows)} mutants, {survivors} not killed")
+    return 1 if survivors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--units", nargs="+", required=True)
+    d.add_argument("--count", type=int, required=True)
+    d.add_argument("--seed", default="okeechobee")
+    d.add_argument("--test", required=True, help="regex of the catching tests (config/name)")
+    r = sub.add_parser("run")
+    r.add_argument("--units", nargs="*")
+    r.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

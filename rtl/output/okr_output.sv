@@ -1,0 +1,468 @@
+// Column buffers and output port of one tile.
+module okr_output #(
+    parameter okr_pkg::build_e Build = okr_pkg::BuildDragonfly,
+    parameter int unsigned NumRows = 8
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  okr_pkg::int_flit_t    [okr_pkg::MaxRows-1:0] col_i,              // raw
+    output okr_pkg::vc_credit_t   [okr_pkg::MaxRows-1:0] col_credit_o,
+    output okr_pkg::link_flit_t                          tx_flit_o,
+    input  okr_pkg::link_credit_t                        tx_credit_i,        // raw
+    input  logic                                         link_up_i,          // raw
+    input  okr_pkg::port_cfg_t                           cfg_i,
+    input  okr_pkg::glob_cfg_t                           gcfg_i,
+    output logic                  [   okr_pkg::OccW-1:0] credits_used_o,
+    output logic                  [                 9:0] col_occupancy_o,
+    output logic                                         tx_session_o,
+    output logic                                         tx_discard_busy_o,
+    output logic                  [ okr_pkg::NumVcs-1:0] drain_o,
+    output okr_pkg::port_events_t                        events_o,
+    output okr_pkg::err_rec_t                            err_o
+);
+
+  import okr_pkg::*;
+
+  `include "okr_assert.svh"
+
+  localparam int unsigned AvailW = OccW + 1;
+  localparam int unsigned RowIdxW = (NumRows > 1) ? $clog2(NumRows) : 1;
+  localparam int unsigned BufOccW = SwBufIdxW + 1;
+  localparam int unsigned RamW = FlitW + 2;
+
+  // LINK SESSION
+  // Credits reload in the cycle link_up is first seen, and packets start from the next.
+  logic link_up_q;
+  logic session_q;
+  logic link_rise;
+  logic link_fall;
+  logic active;
+  logic port_reset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_up_q <= 1'b0;
+      session_q <= 1'b0;
+    end else begin
+      link_up_q <= link_up_i;
+      session_q <= link_up_q;
+    end
+  end
+
+  assign port_reset   = cfg_i.port_reset;
+  assign link_rise    = link_up_q && !session_q;
+  assign link_fall    = !link_up_q && session_q;
+  assign active       = link_up_q && session_q && !port_reset;
+  assign tx_session_o = session_q;
+
+  // COLUMN BUFFERS
+  logic [NumRows-1:0][ NumVcs-1:0]           start_vis;
+  logic [NumRows-1:0][ NumVcs-1:0][LenW-1:0] start_len;
+  logic [NumRows-1:0][ NumVcs-1:0]           claim;
+  logic [NumRows-1:0][ NumVcs-1:0]           flit_rdy;
+  logic [NumRows-1:0][ NumVcs-1:0]           drain_rdy;
+  logic [NumRows-1:0][ NumVcs-1:0]           buf_waiting;
+  logic [NumRows-1:0]                        drain_start;
+  logic [NumRows-1:0]                        drain_busy;
+  logic [ NumVcs-1:0]                        drain_en;
+  logic [NumRows-1:0]                        rd_valid;
+  logic [NumRows-1:0][    VcW-1:0]           rd_vc;
+  logic [NumRows-1:0][   RamW-1:0]           rd_data;
+  logic [NumRows-1:0][BufOccW-1:0]           buf_occupancy;
+
+  for (genvar r = 0; r < NumRows; r++) begin : gen_col_buf
+    okr_col_buf u_col_buf (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .col_i        (col_i[r]),
+        .col_credit_o (col_credit_o[r]),
+        .start_vis_o  (start_vis[r]),
+        .start_len_o  (start_len[r]),
+        .claim_i      (claim[r]),
+        .flit_rdy_o   (flit_rdy[r]),
+        .drain_i      (drain_en),
+        .drain_rdy_o  (drain_rdy[r]),
+        .drain_start_o(drain_start[r]),
+        .drain_busy_o (drain_busy[r]),
+        .waiting_o    (buf_waiting[r]),
+        .rd_valid_i   (rd_valid[r]),
+        .rd_vc_i      (rd_vc[r]),
+        .rd_data_o    (rd_data[r]),
+        .occupancy_o  (buf_occupancy[r])
+    );
+  end
+
+  if (NumRows < MaxRows) begin : gen_unused_rows
+    logic unused_rows;
+    assign unused_rows = ^col_i[MaxRows-1:NumRows];
+    assign col_credit_o[MaxRows-1:NumRows] = '0;
+  end
+
+  // OUTPUT VC ALLOCATION
+  logic [NumVcs-1:0]                        start_req;
+  logic [NumVcs-1:0][   LenW-1:0]           start_req_len;
+  logic [NumVcs-1:0]                        start_grant;
+  logic                                     start_valid;
+  logic [NumVcs-1:0][ AvailW-1:0]           avail;
+  logic [NumVcs-1:0]                        link_req;
+  logic [NumVcs-1:0]                        disc_req;
+  logic [NumVcs-1:0][RowIdxW-1:0]           vc_row;
+  logic [NumVcs-1:0]                        vc_first;
+  logic [NumVcs-1:0]                        vc_last;
+  logic [NumVcs-1:0]                        link_grant;
+  logic [NumVcs-1:0]                        disc_grant;
+  logic [NumVcs-1:0]                        vc_idle;
+  logic [NumVcs-1:0]                        vc_owned;
+  logic [NumVcs-1:0]                        vc_disc_busy;
+  logic [NumVcs-1:0]                        cnt_link_down;
+  logic [NumVcs-1:0]                        cnt_port_reset;
+  logic [NumVcs-1:0]                        cnt_drain;
+  logic [NumVcs-1:0]                        drain_q;
+  logic [NumVcs-1:0][NumRows-1:0]           vc_start_vis;
+  logic [NumVcs-1:0][NumRows-1:0][LenW-1:0] vc_start_len;
+  logic [NumVcs-1:0][NumRows-1:0]           vc_flit_rdy;
+  logic [NumVcs-1:0][NumRows-1:0]           vc_claim;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      for (int r = 0; r < NumRows; r++) begin
+        vc_start_vis[v][r] = start_vis[r][v];
+        vc_start_len[v][r] = start_len[r][v];
+        vc_flit_rdy[v][r]  = flit_rdy[r][v];
+        claim[r][v]        = vc_claim[v][r];
+      end
+    end
+  end
+
+  for (genvar v = 0; v < NumVcs; v++) begin : gen_vc_alloc
+    okr_out_vc_alloc #(
+        .NumRows(NumRows),
+        .AvailW (AvailW)
+    ) u_vc_alloc (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .start_vis_i     (vc_start_vis[v]),
+        .start_len_i     (vc_start_len[v]),
+        .flit_rdy_i      (vc_flit_rdy[v]),
+        .claim_o         (vc_claim[v]),
+        .active_i        (active),
+        .link_fall_i     (link_fall),
+        .port_reset_i    (port_reset),
+        .drain_i         (drain_q[v]),
+        .avail_i         (avail[v]),
+        .start_req_o     (start_req[v]),
+        .start_len_o     (start_req_len[v]),
+        .start_grant_i   (start_grant[v]),
+        .link_req_o      (link_req[v]),
+        .disc_req_o      (disc_req[v]),
+        .row_o           (vc_row[v]),
+        .first_o         (vc_first[v]),
+        .last_o          (vc_last[v]),
+        .link_grant_i    (link_grant[v]),
+        .disc_grant_i    (disc_grant[v]),
+        .idle_o          (vc_idle[v]),
+        .owned_o         (vc_owned[v]),
+        .disc_busy_o     (vc_disc_busy[v]),
+        .link_down_cnt_o (cnt_link_down[v]),
+        .port_reset_cnt_o(cnt_port_reset[v]),
+        .drain_cnt_o     (cnt_drain[v])
+    );
+  end
+
+  // PACKET START
+  // One start per cycle, so no two VCs are granted against the same shared credits.
+  okr_rr_arb #(
+      .N(NumVcs)
+  ) u_start_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (start_req),
+      .advance_i(1'b1),
+      .grant_o  (start_grant),
+      .valid_o  (start_valid)
+  );
+
+  // DOWNSTREAM CREDITS
+  logic [NumVcs-1:0] outstanding;
+  logic [NumVcs-1:0] returned;
+  logic              excess;
+
+  okr_tx_credit #(
+      .AvailW(AvailW)
+  ) u_tx_credit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tx_credit_i   (tx_credit_i),
+      .accept_i      (link_up_q && session_q),
+      .reload_i      (link_rise),
+      .start_grant_i (start_grant),
+      .start_len_i   (start_req_len),
+      .ds_reserve_i  (cfg_i.ds_reserve),
+      .ds_shared_i   (cfg_i.ds_shared),
+      .avail_o       (avail),
+      .outstanding_o (outstanding),
+      .returned_o    (returned),
+      .credits_used_o(credits_used_o),
+      .excess_o      (excess),
+      .err_o         (err_o)
+  );
+
+  // WATCHDOG AND DRAIN
+  logic [NumVcs-1:0] vc_busy;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      vc_busy[v] = outstanding[v] || vc_owned[v];
+      for (int r = 0; r < NumRows; r++) begin
+        vc_busy[v] |= buf_waiting[r][v];
+      end
+    end
+  end
+
+  okr_tx_wdog u_tx_wdog (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .timeout_i (cfg_i.wdog_timeout),
+      .restart_i (link_rise || port_reset),
+      .clear_i   (cfg_i.drain_clear),
+      .busy_i    (vc_busy),
+      .returned_i(returned),
+      .drain_o   (drain_q)
+  );
+
+  // Column buffers drain a VC in parallel only once its allocator holds no packet.
+  assign drain_en = drain_q & vc_idle;
+  assign drain_o  = drain_q;
+
+  // LINK ARBITRATION
+  logic               link_valid;
+  logic [    VcW-1:0] link_vc;
+  logic [RowIdxW-1:0] link_row;
+  logic               link_first;
+  logic               link_last;
+
+  okr_link_arb #(
+      .Build(Build)
+  ) u_link_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (link_req),
+      .weight_i(gcfg_i.clos_weight),
+      .grant_o (link_grant),
+      .valid_o (link_valid)
+  );
+
+  always_comb begin
+    link_vc    = '0;
+    link_row   = '0;
+    link_first = 1'b0;
+    link_last  = 1'b0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (link_grant[v]) begin
+        link_vc    = VcW'(v);
+        link_row   = vc_row[v];
+        link_first = vc_first[v];
+        link_last  = vc_last[v];
+      end
+    end
+  end
+
+  // DISCARD READS
+  // Each row reads one flit per cycle. The link read has the row first, and a discard
+  // there waits a cycle.
+  logic [NumRows-1:0][NumVcs-1:0] row_disc_req;
+  logic [NumRows-1:0][NumVcs-1:0] row_disc_pick;
+  logic [NumRows-1:0]             row_disc_any;
+  logic [NumRows-1:0]             row_link;
+  logic [NumRows-1:0]             row_disc_take;
+  logic [NumRows-1:0][   VcW-1:0] row_disc_vc;
+
+  always_comb begin
+    for (int r = 0; r < NumRows; r++) begin
+      row_link[r] = link_valid && (link_row == RowIdxW'(r));
+      for (int v = 0; v < NumVcs; v++) begin
+        row_disc_req[r][v] = drain_rdy[r][v] || (disc_req[v] && (vc_row[v] == RowIdxW'(r)));
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NumRows; r++) begin : gen_disc_arb
+    okr_rr_arb #(
+        .N(NumVcs)
+    ) u_disc_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (row_disc_req[r]),
+        .advance_i(!row_link[r]),
+        .grant_o  (row_disc_pick[r]),
+        .valid_o  (row_disc_any[r])
+    );
+  end
+
+  always_comb begin
+    disc_grant = '0;
+    for (int r = 0; r < NumRows; r++) begin
+      row_disc_take[r] = row_disc_any[r] && !row_link[r];
+      row_disc_vc[r]   = '0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (row_disc_pick[r][v]) begin
+          row_disc_vc[r] = VcW'(v);
+        end
+      end
+      rd_valid[r] = row_link[r] || row_disc_take[r];
+      rd_vc[r]    = row_link[r] ? link_vc : row_disc_vc[r];
+    end
+    for (int v = 0; v < NumVcs; v++) begin
+      disc_grant[v] = disc_req[v] && row_disc_take[vc_row[v]] && row_disc_pick[vc_row[v]][v];
+    end
+  end
+
+  // TX PIPELINE
+  // The grant reads the column buffer, the data is muxed the next cycle and registered.
+  // A flit still in the pipeline when the link drops is discarded. The raw link_up_i
+  // also gates the output register, so that a flit of the old session never leaves
+  // after a one-cycle link-down pulse.
+  logic               rd_valid_q;
+  logic [    VcW-1:0] rd_vc_q;
+  logic [RowIdxW-1:0] rd_row_q;
+  logic               rd_first_q;
+  logic               rd_last_q;
+  logic [   RamW-1:0] rd_entry;
+  logic               tx_valid;
+  logic               tail_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      rd_vc_q    <= '0;
+      rd_row_q   <= '0;
+      rd_first_q <= 1'b0;
+      rd_last_q  <= 1'b0;
+    end else begin
+      rd_valid_q <= link_valid;
+      rd_vc_q    <= link_vc;
+      rd_row_q   <= link_row;
+      rd_first_q <= link_first;
+      rd_last_q  <= link_last;
+    end
+  end
+
+  assign rd_entry  = rd_data[rd_row_q];
+  assign tx_valid  = rd_valid_q && link_up_q && link_up_i;
+  assign tail_drop = rd_valid_q && !(link_up_q && link_up_i) && rd_last_q;
+
+  logic             tx_valid_q;
+  logic             tx_first_q;
+  logic             tx_last_q;
+  logic [  VcW-1:0] tx_vc_q;
+  logic [FlitW-1:0] tx_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_valid_q <= 1'b0;
+      tx_first_q <= 1'b0;
+      tx_last_q  <= 1'b0;
+      tx_vc_q    <= '0;
+    end else begin
+      tx_valid_q <= tx_valid;
+      tx_first_q <= tx_valid && rd_first_q;
+      tx_last_q  <= tx_valid && rd_last_q;
+      tx_vc_q    <= rd_vc_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tx_data_q <= rd_entry[FlitW-1:0];
+  end
+
+  assign tx_flit_o.valid  = tx_valid_q;
+  assign tx_flit_o.first  = tx_first_q;
+  assign tx_flit_o.last   = tx_last_q;
+  assign tx_flit_o.vc     = tx_vc_q;
+  assign tx_flit_o.poison = 1'b0;
+  assign tx_flit_o.data   = tx_data_q;
+
+  // EVENTS
+  localparam int unsigned CntW = $bits(cnt_inc_t);
+
+  logic [CntW-1:0] drain_sum;
+
+  always_comb begin
+    drain_sum = CntW'($countones(cnt_drain));
+    for (int r = 0; r < NumRows; r++) begin
+      drain_sum = drain_sum + CntW'(drain_start[r]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_o <= '0;
+    end else begin
+      events_o                          <= '0;
+      events_o.cause[CauseExcessCredit] <= CntW'(excess);
+      events_o.cause[CauseDrain]        <= drain_sum;
+      events_o.cause[CauseTxLinkDown]   <= CntW'($countones(cnt_link_down)) + CntW'(tail_drop);
+      events_o.cause[CauseTxPortReset]  <= CntW'($countones(cnt_port_reset));
+      events_o.tx_flit                  <= tx_valid;
+      events_o.tx_pkt                   <= tx_valid && rd_last_q;
+    end
+  end
+
+  // STATUS
+  logic [9:0] occupancy_sum;
+
+  always_comb begin
+    occupancy_sum = '0;
+    for (int r = 0; r < NumRows; r++) begin
+      occupancy_sum = occupancy_sum + 10'(buf_occupancy[r]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_occupancy_o <= '0;
+    end else begin
+      col_occupancy_o <= occupancy_sum;
+    end
+  end
+
+  assign tx_discard_busy_o = (|vc_disc_busy) || (|drain_busy);
+
+  // Only the pool sizes, the timeout, port reset and drain clear are used here.
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.role, cfg_i.legal_vcs, cfg_i.dest_limit, cfg_i.open_timeout,
+                        cfg_i.leak_timeout, gcfg_i.table_bank, gcfg_i.adaptive_en,
+                        gcfg_i.term_bits, gcfg_i.switch_bits, gcfg_i.my_group,
+                        gcfg_i.my_switch, gcfg_i.clos_level, gcfg_i.cong_thresh,
+                        gcfg_i.df_bias, gcfg_i.inject_mask, gcfg_i.roles};
+
+  // ASSERTIONS
+  `OKR_ASSERT(one_start_a, $onehot0(start_grant))
+  `OKR_ASSERT(start_active_a, start_valid |-> active)
+  `OKR_ASSERT(link_active_a, link_valid |-> active)
+  `OKR_ASSERT(poison_low_a, !tx_flit_o.poison)
+  `OKR_ASSERT(drain_count_a, ($countones(cnt_drain) + $countones(drain_start)) <= 15)
+  `OKR_ASSERT(tx_marks_a,
+              rd_valid_q |-> (rd_entry[FlitW+1] == rd_first_q) && (rd_entry[FlitW] == rd_last_q))
+  `OKR_ASSERT_KNOWN(tx_valid_known_a, tx_flit_o.valid)
+
+`ifndef OKR_NO_ASSERT
+  // No interleaving within an output VC on the link. A packet cut by link-down or port
+  // reset leaves its VC open until the next session.
+  logic [NumVcs-1:0] tx_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_open_q <= '0;
+    end else if (!link_up_q || port_reset) begin
+      tx_open_q <= '0;
+    end else if (tx_flit_o.valid) begin
+      tx_open_q[tx_flit_o.vc] <= !tx_flit_o.last;
+    end
+  end
+
+  `OKR_ASSERT(tx_no_interleave_a,
+              tx_flit_o.valid && link_up_q |-> tx_flit_o.first == !tx_open_q[tx_flit_o.vc])
+`endif
+
+endmodule

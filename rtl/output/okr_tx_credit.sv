@@ -1,0 +1,239 @@
+// Downstream credit state of one output, per VC reserve and a shared pool.
+module okr_tx_credit #(
+    parameter int unsigned AvailW = 10
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input okr_pkg::link_credit_t tx_credit_i,  // raw
+    input logic accept_i,  // session up
+    input logic reload_i,  // link-up
+    input logic [okr_pkg::NumVcs-1:0] start_grant_i,  // one-hot
+    input logic [okr_pkg::NumVcs-1:0][okr_pkg::LenW-1:0] start_len_i,  // length asked per VC
+    input logic [7:0] ds_reserve_i,
+    input logic [okr_pkg::OccW-1:0] ds_shared_i,
+    output logic [okr_pkg::NumVcs-1:0][AvailW-1:0] avail_o,
+    output logic [okr_pkg::NumVcs-1:0] outstanding_o,
+    output logic [okr_pkg::NumVcs-1:0] returned_o,
+    output logic [okr_pkg::OccW-1:0] credits_used_o,
+    output logic excess_o,
+    output okr_pkg::err_rec_t err_o
+);
+
+  import okr_pkg::*;
+
+  `include "okr_assert.svh"
+
+  localparam int unsigned OutW = AvailW;
+  localparam int unsigned SumW = OutW + VcW;
+
+  // CREDIT INPUT REGISTER
+  link_credit_t credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= tx_credit_i;
+    end
+  end
+
+  // START REGISTER
+  // A start is registered first and reaches the outstanding count a cycle later, which
+  // keeps the adders off the allocation path. The shared part of every VC's request is
+  // worked out beside the start arbiter and picked by the grant.
+  logic                        last_valid_q;
+  logic [   VcW-1:0]           last_vc_q;
+  logic [  OutW-1:0]           last_len_q;
+  logic [  OutW-1:0]           last_shared_q;
+  logic [NumVcs-1:0][OutW-1:0] reserve_free;
+  logic [NumVcs-1:0][OutW-1:0] need_shared;
+  logic [   VcW-1:0]           grant_vc;
+  logic [  OutW-1:0]           grant_len;
+  logic [  OutW-1:0]           grant_shared;
+
+  always_comb begin
+    grant_vc     = '0;
+    grant_len    = '0;
+    grant_shared = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (OutW'(start_len_i[v]) > reserve_free[v]) begin
+        need_shared[v] = OutW'(start_len_i[v]) - reserve_free[v];
+      end else begin
+        need_shared[v] = '0;
+      end
+      if (start_grant_i[v]) begin
+        grant_vc     = VcW'(v);
+        grant_len    = OutW'(start_len_i[v]);
+        grant_shared = need_shared[v];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q  <= 1'b0;
+      last_vc_q     <= '0;
+      last_len_q    <= '0;
+      last_shared_q <= '0;
+    end else begin
+      last_valid_q  <= |start_grant_i;
+      last_vc_q     <= grant_vc;
+      last_len_q    <= grant_len;
+      last_shared_q <= grant_shared;
+    end
+  end
+
+  // RETURNS
+  // A return is clipped to zero outstanding. It cannot be for the start still in the
+  // register, because no flit of that packet has left yet.
+  logic [NumVcs-1:0][OutW-1:0] out_q;
+  logic [NumVcs-1:0]           ret_hit;
+  logic [  OutW-1:0]           ret_out;
+  logic [  OutW-1:0]           ret_amount;
+  logic                        excess;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      ret_hit[v] = accept_i && credit_q.valid && (credit_q.count != '0) && (credit_q.vc == VcW'(v));
+    end
+    ret_out = out_q[credit_q.vc];
+    if (OutW'(credit_q.count) > ret_out) begin
+      ret_amount = ret_out;
+      excess     = |ret_hit;
+    end else begin
+      ret_amount = OutW'(credit_q.count);
+      excess     = 1'b0;
+    end
+  end
+
+  // OUTSTANDING
+  logic [NumVcs-1:0][OutW:0] out_started;
+  logic [NumVcs-1:0][OutW:0] out_next;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      out_started[v] = {1'b0, out_q[v]};
+      if (last_valid_q && (last_vc_q == VcW'(v))) begin
+        out_started[v] = out_started[v] + {1'b0, last_len_q};
+      end
+      out_next[v] = out_started[v];
+      if (ret_hit[v]) begin
+        out_next[v] = out_started[v] - {1'b0, ret_amount};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+    end else if (reload_i) begin
+      out_q <= '0;
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        out_q[v] <= out_next[v][OutW-1:0];
+      end
+    end
+  end
+
+  // AVAILABLE CREDITS
+  // The sum over VCs takes its own cycle. avail_q counts every start up to the previous
+  // cycle's, that start is taken off below, and a return of the previous cycle only
+  // makes the figure conservative.
+  logic [NumVcs-1:0][  OutW-1:0] shared_part;
+  logic [  SumW-1:0]             shared_used;
+  logic [  OutW-1:0]             shared_free;
+  logic [NumVcs-1:0][AvailW-1:0] avail_d;
+  logic [NumVcs-1:0][AvailW-1:0] avail_q;
+
+  always_comb begin
+    shared_used = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (out_started[v][OutW-1:0] > OutW'(ds_reserve_i)) begin
+        reserve_free[v] = '0;
+        shared_part[v]  = out_started[v][OutW-1:0] - OutW'(ds_reserve_i);
+      end else begin
+        reserve_free[v] = OutW'(ds_reserve_i) - out_started[v][OutW-1:0];
+        shared_part[v]  = '0;
+      end
+      shared_used = shared_used + SumW'(shared_part[v]);
+    end
+    if (shared_used < SumW'(ds_shared_i)) begin
+      shared_free = OutW'(SumW'(ds_shared_i) - shared_used);
+    end else begin
+      shared_free = '0;
+    end
+    for (int v = 0; v < NumVcs; v++) begin
+      avail_d[v] = AvailW'(reserve_free[v]) + AvailW'(shared_free);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      avail_q <= '0;
+    end else begin
+      avail_q <= avail_d;
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      logic [AvailW-1:0] taken;
+      taken = '0;
+      if (last_valid_q) begin
+        taken = (last_vc_q == VcW'(v)) ? last_len_q : last_shared_q;
+      end
+      avail_o[v] = (avail_q[v] > taken) ? avail_q[v] - taken : '0;
+    end
+  end
+
+  // STATUS
+  logic [SumW-1:0] used_sum;
+
+  always_comb begin
+    used_sum = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      used_sum = used_sum + SumW'(out_q[v]);
+      outstanding_o[v] = (out_started[v] != '0);
+    end
+  end
+
+  assign returned_o = ret_hit;
+  assign excess_o   = excess;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_used_o <= '0;
+      err_o          <= '0;
+    end else begin
+      credits_used_o <= (used_sum > SumW'({OccW{1'b1}})) ? '1 : OccW'(used_sum);
+      err_o.valid <= excess;
+      err_o.cause <= excess ? CauseExcessCredit : CauseNone;
+      err_o.detail <= {
+        (ret_out > OutW'(8'hFF)) ? 8'hFF : ret_out[7:0], 1'b0, credit_q.vc, credit_q.count
+      };
+    end
+  end
+
+  // ASSERTIONS
+  // The pool sizes are static during a session.
+  logic [AvailW-1:0] grant_avail;
+
+  always_comb begin
+    grant_avail = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (start_grant_i[v]) begin
+        grant_avail = avail_o[v];
+      end
+    end
+  end
+
+  `OKR_ASSERT(shared_limit_a, accept_i |-> shared_used <= SumW'(ds_shared_i))
+  `OKR_ASSERT(one_start_a, $onehot0(start_grant_i))
+  `OKR_ASSERT(start_fits_a, (|start_grant_i) |-> grant_len <= grant_avail)
+  `OKR_ASSERT(start_session_a, (|start_grant_i) |-> accept_i && !reload_i)
+  `OKR_ASSERT(reload_idle_a, reload_i |-> !last_valid_q)
+  for (genvar v = 0; v < NumVcs; v++) begin : gen_vc_checks
+    `OKR_ASSERT(out_range_a, !out_started[v][OutW] && !out_next[v][OutW])
+  end
+
+endmodule

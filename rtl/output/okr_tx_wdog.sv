@@ -1,0 +1,56 @@
+// Stuck-output watchdog, one progress timer and drain flag per output VC.
+module okr_tx_wdog (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic [okr_pkg::TimeoutW-1:0] timeout_i,   // 0 disables
+    input  logic                         restart_i,   // link-up or port reset
+    input  logic                         clear_i,     // software ends drain
+    input  logic [  okr_pkg::NumVcs-1:0] busy_i,      // credits outstanding or a packet waiting
+    input  logic [  okr_pkg::NumVcs-1:0] returned_i,  // a credit came back
+    output logic [  okr_pkg::NumVcs-1:0] drain_o
+);
+
+  import okr_pkg::*;
+
+  `include "okr_assert.svh"
+
+  logic [NumVcs-1:0][TimeoutW-1:0] timer_q;
+  logic [NumVcs-1:0]               drain_q;
+  logic [NumVcs-1:0]               fire;
+
+  // TIMERS
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      fire[v] = busy_i[v] && !returned_i[v] && !restart_i && !drain_q[v]
+                && (timeout_i != '0) && ((timer_q[v] + 1'b1) >= timeout_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_q <= '0;
+      drain_q <= '0;
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (!busy_i[v] || returned_i[v] || restart_i || drain_q[v] || fire[v]
+            || (timeout_i == '0)) begin
+          timer_q[v] <= '0;
+        end else begin
+          timer_q[v] <= timer_q[v] + 1'b1;
+        end
+        if (restart_i || clear_i || returned_i[v]) begin
+          drain_q[v] <= 1'b0;
+        end else if (fire[v]) begin
+          drain_q[v] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign drain_o = drain_q;
+
+  for (genvar v = 0; v < NumVcs; v++) begin : gen_vc_checks
+    `OKR_ASSERT(timer_bound_a, (timeout_i != '0) |-> timer_q[v] < timeout_i || $changed(timeout_i))
+  end
+
+endmodule

@@ -136,7 +136,7 @@ module okr_port_csr (
   logic         [ TimeoutW-1:0] wdog_timeout_q;
   logic         [ TimeoutW-1:0] open_timeout_q;
   logic         [ TimeoutW-1:0] leak_timeout_q;
-  logic                         drain_clear_q;
+  logic [NumVcs-1:0]            drain_clear_q;
   port_role_e                   role_q;
 
   // COUNTERS
@@ -221,7 +221,7 @@ module okr_port_csr (
 
   // REGISTER WRITE
   logic                  reg_write;
-  logic                  drain_clear_write;
+  logic [NumVcs-1:0]     drain_clear_write;
   logic [ NumCauses-1:0] cause_clear;
   logic [NumTraffic-1:0] traffic_clear;
 
@@ -237,10 +237,10 @@ module okr_port_csr (
       wdog_timeout_q <= TimeoutW'(16'h0400);
       open_timeout_q <= TimeoutW'(16'h0100);
       leak_timeout_q <= TimeoutW'(16'h1000);
-      drain_clear_q  <= 1'b0;
+      drain_clear_q  <= '0;
       role_q         <= RoleTerminal;
     end else begin
-      drain_clear_q <= reg_write && (word == WordDrainClear) && drain_clear_write;
+      drain_clear_q <= (reg_write && (word == WordDrainClear)) ? drain_clear_write : '0;
       role_q        <= port_role_e'(gcfg_i.roles[port_num_i]);
       if (reg_write) begin
         unique case (word)
@@ -262,9 +262,7 @@ module okr_port_csr (
     end
   end
 
-  // The per-port configuration has one drain clear for all VCs, so a one in any VC bit
-  // clears drain on the port.
-  assign drain_clear_write = ((req_q.wdata & write_mask & DrainClearMask) != '0);
+  assign drain_clear_write = NumVcs'(req_q.wdata & write_mask & DrainClearMask);
 
   always_comb begin
     cfg_o              = '0;

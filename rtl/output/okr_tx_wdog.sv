@@ -4,7 +4,7 @@ module okr_tx_wdog (
     input  logic                         rst_ni,
     input  logic [okr_pkg::TimeoutW-1:0] timeout_i,   // 0 disables
     input  logic                         restart_i,   // link-up or port reset
-    input  logic                         clear_i,     // software ends drain
+    input  logic [  okr_pkg::NumVcs-1:0] clear_i,     // software ends drain
     input  logic [  okr_pkg::NumVcs-1:0] busy_i,      // credits outstanding or a packet waiting
     input  logic [  okr_pkg::NumVcs-1:0] returned_i,  // a credit came back
     output logic [  okr_pkg::NumVcs-1:0] drain_o
@@ -38,7 +38,7 @@ module okr_tx_wdog (
         end else begin
           timer_q[v] <= timer_q[v] + 1'b1;
         end
-        if (restart_i || clear_i || returned_i[v]) begin
+        if (restart_i || clear_i[v] || returned_i[v]) begin
           drain_q[v] <= 1'b0;
         end else if (fire[v]) begin
           drain_q[v] <= 1'b1;

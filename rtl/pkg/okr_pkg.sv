@@ -225,7 +225,7 @@ package okr_pkg;
     logic [TimeoutW-1:0]             wdog_timeout;
     logic [TimeoutW-1:0]             open_timeout;
     logic [TimeoutW-1:0]             leak_timeout;
-    logic                            drain_clear;  // one-cycle pulse
+    logic [NumVcs-1:0]               drain_clear;  // one-cycle pulse per VC
   } port_cfg_t;
 
   typedef struct packed {

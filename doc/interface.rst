@@ -280,6 +280,12 @@ still credited unless they are overruns.
      - 12
      - Local to local (dragonfly) or up to up (Clos)
 
+When one flit shows several faults, the header's order is poison, header
+check, bad VC, destination range, overrun, and a payload flit's order is
+overlength, poison, overrun. A fault found at ingress takes precedence over a
+cause from the route unit, which is counted only for a packet that reached
+its tail intact.
+
 A first flit on a VC that is discarding the rest of a bad packet ends the
 discard and starts a new packet, which gets every check. After an open-packet
 timeout the VC discards until the next first flit, without further counts.
@@ -315,7 +321,10 @@ Other counted events:
      - Input buffer slot freed while free
    * - leak
      - 20
-     - Input buffer idle for ``LEAK_TIMEOUT`` cycles with slots owned
+     - Input buffer idle for ``LEAK_TIMEOUT`` cycles with slots owned. Idle
+       means no write, read, release, discard or walker step, and no
+       released packet waiting in a queue, so an output that is merely
+       stalled is not a leak. One count per idle period
 
 Reset
 -----

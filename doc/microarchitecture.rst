@@ -157,9 +157,62 @@ rewrites the new shadow bank.
 
 Entries carry six SECDED check bits. A single-bit error is corrected, counted
 and logged, and a double-bit error discards the packet with its own cause.
-The lookup takes five cycles: table read, correction, candidate choice and
-output VC. The routing rules and the VC policy of both builds are in the
-interface document.
+Only the table that a lookup uses is read, so only its errors are reported.
+The routing rules and the VC policy of both builds are in the interface
+document.
+
+The lookup takes five cycles from the request to a registered result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 1
+     - request register, bank select sampled, destination split, table read
+       from the active bank, flow hash
+   * - 2
+     - SECDED correction, port picks among the up or global ports
+   * - 3
+     - candidate checks, congestion reads, minimal choice, non-minimal
+       candidate
+   * - 4
+     - adaptive compare, VC level, turn rule, cause priority
+   * - 5
+     - result valid
+
+When several causes apply, the result carries the first of table
+uncorrectable, unknown destination, bad turn and bad VC.
+
+SECDED code. Data bits d0 to d13 take the Hamming positions 3, 5, 6, 7, 9,
+10, 11, 12, 13, 14, 15, 17, 18 and 19. Check bit j (j = 0 to 4) is the XOR of
+the data bits whose position has bit j set, which gives the masks over
+d[13:0] of 0x2D5B, 0x366D, 0x078E, 0x07F0 and 0x3800. Check bit 5 is the
+parity of the other 19 bits. On a read, s is the stored check bits 4 to 0 XOR
+the recomputed ones and p the parity of all 20 bits. p = 1 with s at most 19
+is a single error at position s (s = 0 is check bit 5), which is corrected.
+p = 0 with s not zero, or p = 1 with s above 19, is uncorrectable.
+
+Flow hash. The hash is a CRC-8 with polynomial 0x1D and initial value zero
+over ``{input port, tclass, dest}`` (28 bits, most significant first). Bit 7
+of the hash picks between two candidates, and among U up ports the hash picks
+up port number (h * U) >> 8 in port order, with no divide.
+
+Adaptive choice. A 16-bit Galois LFSR (taps 0xB400) per port advances 16
+steps per cycle and is seeded from the port number after reset. With
+adaptivity on, an unordered packet picks the less congested of two valid
+candidates, with ties going to the hash. In the dragonfly build a packet
+from a terminal port to another group may take a non-minimal global port,
+drawn from the LFSR among the global ports other than the minimal one. It
+takes it when the minimal port's level is above twice the other's level plus
+``DF_BIAS``. In the Clos build an unordered packet going up draws two up
+ports from the LFSR and takes the second only if it is strictly less
+congested.
+
+The route configuration (roles, field widths, coordinates, bias and the
+adaptivity bit) is read live by the pipeline. Software changes it only while
+traffic is stopped. The table bank is the exception, since a lookup samples
+it once.
 
 The dragonfly VC order is local0 < global0 < local1 < global1 < local2. It has
 no cycle as long as a packet never takes two local hops at one level, so the

@@ -1,0 +1,2 @@
+dv/unit/ibuf/okr_ibuf_model_pkg.sv
+dv/unit/ibuf/tb_ibuf.sv

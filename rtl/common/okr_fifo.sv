@@ -1,19 +1,19 @@
 // Flop FIFO with valid/ready on both sides.
 module okr_fifo #(
-  parameter int unsigned Depth = 4,
-  parameter int unsigned Width = 8,
-  localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
-  localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter  int unsigned Depth  = 4,
+    parameter  int unsigned Width  = 8,
+    localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              in_valid_i,
-  output logic              in_ready_o,
-  input  logic [Width-1:0]  in_data_i,
-  output logic              out_valid_o,
-  input  logic              out_ready_i,
-  output logic [Width-1:0]  out_data_o,
-  output logic [CountW-1:0] count_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              in_valid_i,
+    output logic              in_ready_o,
+    input  logic [ Width-1:0] in_data_i,
+    output logic              out_valid_o,
+    input  logic              out_ready_i,
+    output logic [ Width-1:0] out_data_o,
+    output logic [CountW-1:0] count_o
 );
 
   `include "okr_assert.svh"
@@ -64,7 +64,8 @@ module okr_fifo #(
   `OKR_ASSERT(no_overflow_a, in_valid_i |-> in_ready_o)
   `OKR_ASSERT(no_underflow_a, out_ready_i |-> out_valid_o)
   `OKR_ASSERT(count_in_range_a, count_q <= CountW'(Depth))
-  `OKR_ASSERT(pointers_match_count_a, ptr_distance == PtrW'((count_q == CountW'(Depth)) ? 0 : count_q))
+  `OKR_ASSERT(pointers_match_count_a,
+              ptr_distance == PtrW'((count_q == CountW'(Depth)) ? 0 : count_q))
   `OKR_ASSERT_KNOWN(out_valid_known_a, out_valid_o)
 
 endmodule

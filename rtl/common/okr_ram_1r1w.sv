@@ -1,16 +1,16 @@
 // Two-port RAM wrapper, one write and one synchronous read port.
 module okr_ram_1r1w #(
-  parameter int unsigned Depth = 64,
-  parameter int unsigned Width = 256,
-  localparam int unsigned AddrW = $clog2(Depth)
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 256,
+    localparam int unsigned AddrW = $clog2(Depth)
 ) (
-  input  logic             clk_i,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] waddr_i,
-  input  logic [Width-1:0] wdata_i,
-  input  logic             re_i,
-  input  logic [AddrW-1:0] raddr_i,
-  output logic [Width-1:0] rdata_o
+    input  logic             clk_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [Width-1:0] wdata_i,
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [Width-1:0] rdata_o
 );
 
   `include "okr_assert.svh"
@@ -48,8 +48,8 @@ module okr_ram_1r1w #(
 
     assign full_waddr = FullAddrW'(waddr_i);
     assign full_raddr = FullAddrW'(raddr_i);
-    assign write_row = (Rows > 1) ? full_waddr[MacroAddrW+:RowSelW] : '0;
-    assign read_row = (Rows > 1) ? full_raddr[MacroAddrW+:RowSelW] : '0;
+    assign write_row  = (Rows > 1) ? full_waddr[MacroAddrW+:RowSelW] : '0;
+    assign read_row   = (Rows > 1) ? full_raddr[MacroAddrW+:RowSelW] : '0;
     assign full_wdata = FullWidth'(wdata_i);
 
     // MACRO ARRAY
@@ -57,32 +57,32 @@ module okr_ram_1r1w #(
       logic row_write;
       logic row_read;
       assign row_write = we_i && (write_row == RowSelW'(row));
-      assign row_read = re_i && (read_row == RowSelW'(row));
+      assign row_read  = re_i && (read_row == RowSelW'(row));
 
       for (genvar col = 0; col < Cols; col++) begin : g_col
         if (MacroDepth == 64) begin : g_64x64
           fakeregfile_64x64 u_macro (
-            .wclk     (clk_i),
-            .wen_in   (row_write),
-            .waddr_in (full_waddr[MacroAddrW-1:0]),
-            .wdata_in (full_wdata[col*MacroWidth+:MacroWidth]),
-            .wmask_in ({MacroWidth{1'b1}}),
-            .rclk     (clk_i),
-            .ren_in   (row_read),
-            .raddr_in (full_raddr[MacroAddrW-1:0]),
-            .rdata_out(row_rdata[row][col*MacroWidth+:MacroWidth])
+              .wclk     (clk_i),
+              .wen_in   (row_write),
+              .waddr_in (full_waddr[MacroAddrW-1:0]),
+              .wdata_in (full_wdata[col*MacroWidth+:MacroWidth]),
+              .wmask_in ({MacroWidth{1'b1}}),
+              .rclk     (clk_i),
+              .ren_in   (row_read),
+              .raddr_in (full_raddr[MacroAddrW-1:0]),
+              .rdata_out(row_rdata[row][col*MacroWidth+:MacroWidth])
           );
         end else begin : g_128x64
           fakeregfile_128x64 u_macro (
-            .wclk     (clk_i),
-            .wen_in   (row_write),
-            .waddr_in (full_waddr[MacroAddrW-1:0]),
-            .wdata_in (full_wdata[col*MacroWidth+:MacroWidth]),
-            .wmask_in ({MacroWidth{1'b1}}),
-            .rclk     (clk_i),
-            .ren_in   (row_read),
-            .raddr_in (full_raddr[MacroAddrW-1:0]),
-            .rdata_out(row_rdata[row][col*MacroWidth+:MacroWidth])
+              .wclk     (clk_i),
+              .wen_in   (row_write),
+              .waddr_in (full_waddr[MacroAddrW-1:0]),
+              .wdata_in (full_wdata[col*MacroWidth+:MacroWidth]),
+              .wmask_in ({MacroWidth{1'b1}}),
+              .rclk     (clk_i),
+              .ren_in   (row_read),
+              .raddr_in (full_raddr[MacroAddrW-1:0]),
+              .rdata_out(row_rdata[row][col*MacroWidth+:MacroWidth])
           );
         end
       end
@@ -96,7 +96,7 @@ module okr_ram_1r1w #(
     end
 
     assign read_word = row_rdata[read_row_q];
-    assign rdata_o = read_word[Width-1:0];
+    assign rdata_o   = read_word[Width-1:0];
 
   end else begin : g_flops
 

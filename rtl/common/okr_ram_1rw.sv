@@ -1,15 +1,15 @@
 // Single-port RAM wrapper with synchronous read.
 module okr_ram_1rw #(
-  parameter int unsigned Depth = 64,
-  parameter int unsigned Width = 256,
-  localparam int unsigned AddrW = $clog2(Depth)
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 256,
+    localparam int unsigned AddrW = $clog2(Depth)
 ) (
-  input  logic             clk_i,
-  input  logic             req_i,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] addr_i,
-  input  logic [Width-1:0] wdata_i,
-  output logic [Width-1:0] rdata_o
+    input  logic             clk_i,
+    input  logic             req_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
 );
 
   `include "okr_assert.svh"
@@ -56,30 +56,30 @@ module okr_ram_1rw #(
       for (genvar col = 0; col < Cols; col++) begin : g_col
         if (MacroDepth == 64) begin : g_64x256
           fakeram7_64x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_enable),
-            .we_in  (we_i),
-            .addr_in(full_addr[MacroAddrW-1:0]),
-            .wd_in  (full_wdata[col*MacroWidth+:MacroWidth]),
-            .rd_out (row_rdata[row][col*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .ce_in  (row_enable),
+              .we_in  (we_i),
+              .addr_in(full_addr[MacroAddrW-1:0]),
+              .wd_in  (full_wdata[col*MacroWidth+:MacroWidth]),
+              .rd_out (row_rdata[row][col*MacroWidth+:MacroWidth])
           );
         end else if (MacroDepth == 128) begin : g_128x64
           fakeram7_128x64 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_enable),
-            .we_in  (we_i),
-            .addr_in(full_addr[MacroAddrW-1:0]),
-            .wd_in  (full_wdata[col*MacroWidth+:MacroWidth]),
-            .rd_out (row_rdata[row][col*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .ce_in  (row_enable),
+              .we_in  (we_i),
+              .addr_in(full_addr[MacroAddrW-1:0]),
+              .wd_in  (full_wdata[col*MacroWidth+:MacroWidth]),
+              .rd_out (row_rdata[row][col*MacroWidth+:MacroWidth])
           );
         end else begin : g_256x32
           fakeram7_256x32 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_enable),
-            .we_in  (we_i),
-            .addr_in(full_addr[MacroAddrW-1:0]),
-            .wd_in  (full_wdata[col*MacroWidth+:MacroWidth]),
-            .rd_out (row_rdata[row][col*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .ce_in  (row_enable),
+              .we_in  (we_i),
+              .addr_in(full_addr[MacroAddrW-1:0]),
+              .wd_in  (full_wdata[col*MacroWidth+:MacroWidth]),
+              .rd_out (row_rdata[row][col*MacroWidth+:MacroWidth])
           );
         end
       end
@@ -94,7 +94,7 @@ module okr_ram_1rw #(
     end
 
     assign read_word = row_rdata[read_row_q];
-    assign rdata_o = read_word[Width-1:0];
+    assign rdata_o   = read_word[Width-1:0];
 
   end else begin : g_flops
 

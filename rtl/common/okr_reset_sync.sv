@@ -1,10 +1,10 @@
 // Reset synchronizer: asynchronous assertion, synchronous release.
 module okr_reset_sync #(
-  parameter int unsigned Stages = 2
+    parameter int unsigned Stages = 2
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   if (Stages < 2) begin : g_bad_stages

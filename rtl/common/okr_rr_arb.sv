@@ -1,13 +1,13 @@
 // Round-robin arbiter with a registered priority pointer.
 module okr_rr_arb #(
-  parameter int unsigned N = 8
+    parameter int unsigned N = 8
 ) (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  logic [N-1:0] req_i,
-  input  logic         advance_i,  // the grant was taken
-  output logic [N-1:0] grant_o,
-  output logic         valid_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic [N-1:0] req_i,
+    input  logic         advance_i,  // the grant was taken
+    output logic [N-1:0] grant_o,
+    output logic         valid_o
 );
 
   `include "okr_assert.svh"

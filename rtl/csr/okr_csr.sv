@@ -1,30 +1,30 @@
 // APB4 slave with the global registers, the interrupt and the root of the CSR tree.
 module okr_csr #(
-  parameter okr_pkg::build_e Build = okr_pkg::BuildDragonfly,
-  parameter int unsigned NumRows = 8,
-  parameter int unsigned NumCols = 8,
-  localparam int unsigned NumPorts = NumRows * NumCols
+    parameter okr_pkg::build_e Build = okr_pkg::BuildDragonfly,
+    parameter int unsigned NumRows = 8,
+    parameter int unsigned NumCols = 8,
+    localparam int unsigned NumPorts = NumRows * NumCols
 ) (
-  input  logic                                        clk_i,
-  input  logic                                        rst_ni,
-  input  logic                                        psel_i,
-  input  logic                                        penable_i,
-  input  logic                                        pwrite_i,
-  input  logic               [                  31:0] paddr_i,
-  input  logic               [                  31:0] pwdata_i,
-  input  logic               [                   3:0] pstrb_i,
-  input  logic               [                   2:0] pprot_i,
-  output logic               [                  31:0] prdata_o,
-  output logic                                        pready_o,
-  output logic                                        pslverr_o,
-  output logic                                        irq_o,
-  output okr_pkg::glob_cfg_t                          gcfg_o,
-  output okr_pkg::csr_req_t                           req_o,
-  input  okr_pkg::csr_rsp_t                           rsp_i,
-  input  okr_pkg::log_rec_t  [          NumPorts-1:0] log_i,
-  output logic               [          NumPorts-1:0] log_pop_o,
-  input  logic               [okr_pkg::NumCauses-1:0] cause_seen_i,
-  input  logic               [          NumPorts-1:0] log_lost_i
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        psel_i,
+    input  logic                                        penable_i,
+    input  logic                                        pwrite_i,
+    input  logic               [                  31:0] paddr_i,
+    input  logic               [                  31:0] pwdata_i,
+    input  logic               [                   3:0] pstrb_i,
+    input  logic               [                   2:0] pprot_i,
+    output logic               [                  31:0] prdata_o,
+    output logic                                        pready_o,
+    output logic                                        pslverr_o,
+    output logic                                        irq_o,
+    output okr_pkg::glob_cfg_t                          gcfg_o,
+    output okr_pkg::csr_req_t                           req_o,
+    input  okr_pkg::csr_rsp_t                           rsp_i,
+    input  okr_pkg::log_rec_t  [          NumPorts-1:0] log_i,
+    output logic               [          NumPorts-1:0] log_pop_o,
+    input  logic               [okr_pkg::NumCauses-1:0] cause_seen_i,
+    input  logic               [          NumPorts-1:0] log_lost_i
 );
 
   import okr_pkg::*;
@@ -445,20 +445,20 @@ module okr_csr #(
 
   // ERROR LOG
   okr_err_log #(
-    .NumPorts(NumPorts),
-    .Depth   (LogDepth)
+      .NumPorts(NumPorts),
+      .Depth   (LogDepth)
   ) u_err_log (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .log_i       (log_i),
-    .log_pop_o   (log_pop_o),
-    .log_lost_i  (log_lost_i),
-    .read_pop_i  (log_read),
-    .head_o      (log_head),
-    .count_o     (log_count),
-    .lost_clear_i(log_lost_clear),
-    .lost_o      (log_lost),
-    .lost_event_o(log_lost_event)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .log_i       (log_i),
+      .log_pop_o   (log_pop_o),
+      .log_lost_i  (log_lost_i),
+      .read_pop_i  (log_read),
+      .head_o      (log_head),
+      .count_o     (log_count),
+      .lost_clear_i(log_lost_clear),
+      .lost_o      (log_lost),
+      .lost_event_o(log_lost_event)
   );
 
   // INTERRUPT

@@ -1,20 +1,20 @@
 // Error log FIFO fed round robin from the pending record of every tile.
 module okr_err_log #(
-  parameter int unsigned NumPorts = 64,
-  parameter int unsigned Depth = 16,
-  localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter int unsigned NumPorts = 64,
+    parameter int unsigned Depth = 16,
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-  input  logic                                      clk_i,
-  input  logic                                      rst_ni,
-  input  okr_pkg::log_rec_t [         NumPorts-1:0] log_i,
-  output logic              [         NumPorts-1:0] log_pop_o,
-  input  logic              [         NumPorts-1:0] log_lost_i,
-  input  logic                                      read_pop_i,
-  output okr_pkg::log_rec_t                         head_o,
-  output logic              [           CountW-1:0] count_o,
-  input  logic                                      lost_clear_i,
-  output logic              [okr_pkg::CounterW-1:0] lost_o,
-  output logic                                      lost_event_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  okr_pkg::log_rec_t [         NumPorts-1:0] log_i,
+    output logic              [         NumPorts-1:0] log_pop_o,
+    input  logic              [         NumPorts-1:0] log_lost_i,
+    input  logic                                      read_pop_i,
+    output okr_pkg::log_rec_t                         head_o,
+    output logic              [           CountW-1:0] count_o,
+    input  logic                                      lost_clear_i,
+    output logic              [okr_pkg::CounterW-1:0] lost_o,
+    output logic                                      lost_event_o
 );
 
   import okr_pkg::*;
@@ -58,14 +58,14 @@ module okr_err_log #(
   assign log_request = log_valid & ~pop_q & ~popped_q;
 
   okr_rr_arb #(
-    .N(NumPorts)
+      .N(NumPorts)
   ) u_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (log_request),
-    .advance_i(1'b1),
-    .grant_o  (grant),
-    .valid_o  (grant_valid)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (log_request),
+      .advance_i(1'b1),
+      .grant_o  (grant),
+      .valid_o  (grant_valid)
   );
 
   always_comb begin

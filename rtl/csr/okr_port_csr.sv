@@ -1,23 +1,23 @@
 // Per-port registers, counters, table access and pending error record of one tile.
 module okr_port_csr (
-  input  logic                                           clk_i,
-  input  logic                                           rst_ni,
-  input  logic                  [    okr_pkg::PortW-1:0] port_num_i,
-  input  okr_pkg::glob_cfg_t                             gcfg_i,
-  input  okr_pkg::csr_req_t                              req_i,
-  output okr_pkg::csr_rsp_t                              rsp_o,
-  output okr_pkg::port_cfg_t                             cfg_o,
-  input  okr_pkg::port_events_t                          events_i,
-  input  okr_pkg::err_rec_t     [                   3:0] err_i,
-  input  okr_pkg::port_status_t                          status_i,
-  output okr_pkg::table_wr_t                             tbl_wr_o,
-  output okr_pkg::table_rd_t                             tbl_rd_o,
-  input  logic                                           tbl_rd_valid_i,
-  input  logic                  [    okr_pkg::CodeW-1:0] tbl_rd_data_i,
-  output okr_pkg::log_rec_t                              log_o,
-  input  logic                                           log_pop_i,
-  output logic                                           log_lost_o,
-  output logic                  [okr_pkg::NumCauses-1:0] cause_seen_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                  [    okr_pkg::PortW-1:0] port_num_i,
+    input  okr_pkg::glob_cfg_t                             gcfg_i,
+    input  okr_pkg::csr_req_t                              req_i,
+    output okr_pkg::csr_rsp_t                              rsp_o,
+    output okr_pkg::port_cfg_t                             cfg_o,
+    input  okr_pkg::port_events_t                          events_i,
+    input  okr_pkg::err_rec_t     [                   3:0] err_i,
+    input  okr_pkg::port_status_t                          status_i,
+    output okr_pkg::table_wr_t                             tbl_wr_o,
+    output okr_pkg::table_rd_t                             tbl_rd_o,
+    input  logic                                           tbl_rd_valid_i,
+    input  logic                  [    okr_pkg::CodeW-1:0] tbl_rd_data_i,
+    output okr_pkg::log_rec_t                              log_o,
+    input  logic                                           log_pop_i,
+    output logic                                           log_lost_o,
+    output logic                  [okr_pkg::NumCauses-1:0] cause_seen_o
 );
 
   import okr_pkg::*;
@@ -136,7 +136,7 @@ module okr_port_csr (
   logic         [ TimeoutW-1:0] wdog_timeout_q;
   logic         [ TimeoutW-1:0] open_timeout_q;
   logic         [ TimeoutW-1:0] leak_timeout_q;
-  logic [NumVcs-1:0]            drain_clear_q;
+  logic         [   NumVcs-1:0] drain_clear_q;
   port_role_e                   role_q;
 
   // COUNTERS
@@ -221,7 +221,7 @@ module okr_port_csr (
 
   // REGISTER WRITE
   logic                  reg_write;
-  logic [NumVcs-1:0]     drain_clear_write;
+  logic [    NumVcs-1:0] drain_clear_write;
   logic [ NumCauses-1:0] cause_clear;
   logic [NumTraffic-1:0] traffic_clear;
 
@@ -437,14 +437,14 @@ module okr_port_csr (
   assign take      = slot_free && err_any;
 
   okr_rr_arb #(
-    .N(NumErrSources)
+      .N(NumErrSources)
   ) u_err_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (err_request),
-    .advance_i(slot_free),
-    .grant_o  (err_grant),
-    .valid_o  (err_any)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (err_request),
+      .advance_i(slot_free),
+      .grant_o  (err_grant),
+      .valid_o  (err_any)
   );
 
   always_comb begin

@@ -2,27 +2,27 @@
 module okr_ingress
   import okr_pkg::*;
 #(
-  parameter build_e Build = BuildDragonfly
+    parameter build_e Build = BuildDragonfly
 ) (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  link_flit_t               rx_flit_i,
-  input  logic                     link_up_i,
-  output logic                     ready_o,
-  output link_credit_t             rx_credit_o,
-  input  port_cfg_t                cfg_i,
-  input  logic         [TimeW-1:0] now_i,
-  output route_req_t               route_req_o,
-  input  route_rsp_t               route_rsp_i,
-  output ibuf_wr_t                 wr_o,
-  output ibuf_rel_t                rel_o,
-  output ibuf_disc_t               disc_o,
-  input  vc_credit_t   [      1:0] free_i,
-  input  logic                     ibuf_empty_i,
-  input  logic                     tx_discard_busy_i,
-  output logic                     rx_session_o,
-  output port_events_t             events_o,
-  output err_rec_t                 err_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  link_flit_t               rx_flit_i,
+    input  logic                     link_up_i,
+    output logic                     ready_o,
+    output link_credit_t             rx_credit_o,
+    input  port_cfg_t                cfg_i,
+    input  logic         [TimeW-1:0] now_i,
+    output route_req_t               route_req_o,
+    input  route_rsp_t               route_rsp_i,
+    output ibuf_wr_t                 wr_o,
+    output ibuf_rel_t                rel_o,
+    output ibuf_disc_t               disc_o,
+    input  vc_credit_t   [      1:0] free_i,
+    input  logic                     ibuf_empty_i,
+    input  logic                     tx_discard_busy_i,
+    output logic                     rx_session_o,
+    output port_events_t             events_o,
+    output err_rec_t                 err_o
 );
 
   `include "okr_assert.svh"
@@ -326,28 +326,28 @@ module okr_ingress
   err_rec_t disc_rec;
 
   okr_rx_order #(
-    .DestLowW(DestLowW)
+      .DestLowW(DestLowW)
   ) u_order (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .acc_i        (write),
-    .acc_vc_i     (rx_vc_q),
-    .acc_first_i  (rx_first_q),
-    .acc_last_i   (rx_last_q),
-    .acc_arrival_i(now_i),
-    .acc_dest_i   (hdr.dest[DestLowW-1:0]),
-    .kill_i       (kill),
-    .kill_cause_i (kill_cause),
-    .force_i      (active && rx_first_q),
-    .force_vc_i   (rx_vc_q),
-    .truncate_i   (truncate),
-    .route_rsp_i  (route_rsp_i),
-    .rel_o        (rel_o),
-    .disc_o       (disc_o),
-    .disc_rec_o   (disc_rec),
-    .full_o       (order_full),
-    .open_dest_o  (open_dest),
-    .busy_o       (order_busy)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .acc_i        (write),
+      .acc_vc_i     (rx_vc_q),
+      .acc_first_i  (rx_first_q),
+      .acc_last_i   (rx_last_q),
+      .acc_arrival_i(now_i),
+      .acc_dest_i   (hdr.dest[DestLowW-1:0]),
+      .kill_i       (kill),
+      .kill_cause_i (kill_cause),
+      .force_i      (active && rx_first_q),
+      .force_vc_i   (rx_vc_q),
+      .truncate_i   (truncate),
+      .route_rsp_i  (route_rsp_i),
+      .rel_o        (rel_o),
+      .disc_o       (disc_o),
+      .disc_rec_o   (disc_rec),
+      .full_o       (order_full),
+      .open_dest_o  (open_dest),
+      .busy_o       (order_busy)
   );
 
   // ACCOUNTING AND CREDITS
@@ -355,25 +355,25 @@ module okr_ingress
   vc_credit_t drop_credit;
 
   okr_rx_acct u_acct (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .wr_valid_i  (write),
-    .wr_vc_i     (rx_vc_q),
-    .free_i      (free_i),
-    .slot_avail_o(slot_avail),
-    .empty_o     (acct_empty)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_valid_i  (write),
+      .wr_vc_i     (rx_vc_q),
+      .free_i      (free_i),
+      .slot_avail_o(slot_avail),
+      .empty_o     (acct_empty)
   );
 
   assign drop_credit.valid = active && !write && slot_avail[rx_vc_q];
   assign drop_credit.vc = rx_vc_q;
 
   okr_rx_credit u_credit (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .session_i(session_now),
-    .drop_i   (drop_credit),
-    .free_i   (free_i),
-    .credit_o (rx_credit_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .session_i(session_now),
+      .drop_i   (drop_credit),
+      .free_i   (free_i),
+      .credit_o (rx_credit_o)
   );
 
   // EVENTS

@@ -2,13 +2,13 @@
 module okr_rx_acct
   import okr_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  input  logic                    wr_valid_i,
-  input  logic       [   VcW-1:0] wr_vc_i,
-  input  vc_credit_t [       1:0] free_i,
-  output logic       [NumVcs-1:0] slot_avail_o,
-  output logic                    empty_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    wr_valid_i,
+    input  logic       [   VcW-1:0] wr_vc_i,
+    input  vc_credit_t [       1:0] free_i,
+    output logic       [NumVcs-1:0] slot_avail_o,
+    output logic                    empty_o
 );
 
   `include "okr_assert.svh"

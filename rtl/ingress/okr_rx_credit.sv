@@ -2,12 +2,12 @@
 module okr_rx_credit
   import okr_pkg::*;
 (
-  input  logic               clk_i,
-  input  logic               rst_ni,
-  input  logic               session_i,  // rx session active this cycle
-  input  vc_credit_t         drop_i,     // dropped flit that is credited
-  input  vc_credit_t   [1:0] free_i,     // slots freed by the input buffer
-  output link_credit_t       credit_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               session_i,  // rx session active this cycle
+    input  vc_credit_t         drop_i,     // dropped flit that is credited
+    input  vc_credit_t   [1:0] free_i,     // slots freed by the input buffer
+    output link_credit_t       credit_o
 );
 
   `include "okr_assert.svh"
@@ -52,14 +52,14 @@ module okr_rx_credit
 
   // VC SELECTION
   okr_rr_arb #(
-    .N(NumVcs)
+      .N(NumVcs)
   ) u_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (has_pending),
-    .advance_i(session_i),
-    .grant_o  (grant),
-    .valid_o  (grant_valid)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (has_pending),
+      .advance_i(session_i),
+      .grant_o  (grant),
+      .valid_o  (grant_valid)
   );
 
   always_comb begin

@@ -2,34 +2,34 @@
 module okr_rx_order
   import okr_pkg::*;
 #(
-  parameter int unsigned DestLowW = 13,
-  parameter int unsigned Depth = 8
+    parameter int unsigned DestLowW = 13,
+    parameter int unsigned Depth = 8
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  // Flits written this cycle
-  input logic acc_i,
-  input logic [VcW-1:0] acc_vc_i,
-  input logic acc_first_i,
-  input logic acc_last_i,
-  input logic [TimeW-1:0] acc_arrival_i,
-  input logic [DestLowW-1:0] acc_dest_i,
-  // Open packets found bad, by VC
-  input logic [NumVcs-1:0] kill_i,
-  input cause_e [NumVcs-1:0] kill_cause_i,  // counted at its discard, else CauseNone
-  input logic force_i,  // a first flit arrives on force_vc_i
-  input logic [VcW-1:0] force_vc_i,
-  input logic truncate_i,  // and it truncates the open packet of force_vc_i
-  // Route results
-  input route_rsp_t route_rsp_i,
-  // Decisions
-  output ibuf_rel_t rel_o,
-  output ibuf_disc_t disc_o,
-  output err_rec_t disc_rec_o,  // fault counted with this discard
-  // Status
-  output logic [NumVcs-1:0] full_o,
-  output logic [NumVcs-1:0][DestLowW-1:0] open_dest_o,
-  output logic busy_o
+    input logic clk_i,
+    input logic rst_ni,
+    // Flits written this cycle
+    input logic acc_i,
+    input logic [VcW-1:0] acc_vc_i,
+    input logic acc_first_i,
+    input logic acc_last_i,
+    input logic [TimeW-1:0] acc_arrival_i,
+    input logic [DestLowW-1:0] acc_dest_i,
+    // Open packets found bad, by VC
+    input logic [NumVcs-1:0] kill_i,
+    input cause_e [NumVcs-1:0] kill_cause_i,  // counted at its discard, else CauseNone
+    input logic force_i,  // a first flit arrives on force_vc_i
+    input logic [VcW-1:0] force_vc_i,
+    input logic truncate_i,  // and it truncates the open packet of force_vc_i
+    // Route results
+    input route_rsp_t route_rsp_i,
+    // Decisions
+    output ibuf_rel_t rel_o,
+    output ibuf_disc_t disc_o,
+    output err_rec_t disc_rec_o,  // fault counted with this discard
+    // Status
+    output logic [NumVcs-1:0] full_o,
+    output logic [NumVcs-1:0][DestLowW-1:0] open_dest_o,
+    output logic busy_o
 );
 
   `include "okr_assert.svh"
@@ -122,14 +122,14 @@ module okr_rx_order
   assign disc_req = pend_q | head_disc;
 
   okr_rr_arb #(
-    .N(NumVcs)
+      .N(NumVcs)
   ) u_disc_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (disc_req),
-    .advance_i(!forced),
-    .grant_o  (disc_rr_grant),
-    .valid_o  (disc_rr_valid)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (disc_req),
+      .advance_i(!forced),
+      .grant_o  (disc_rr_grant),
+      .valid_o  (disc_rr_valid)
   );
 
   always_comb begin
@@ -178,14 +178,14 @@ module okr_rx_order
   assign rel_valid = rel_any && !rel_held;
 
   okr_rr_arb #(
-    .N(NumVcs)
+      .N(NumVcs)
   ) u_rel_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (rel_req),
-    .advance_i(!rel_held),
-    .grant_o  (rel_grant),
-    .valid_o  (rel_any)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rel_req),
+      .advance_i(!rel_held),
+      .grant_o  (rel_grant),
+      .valid_o  (rel_any)
   );
 
   always_comb begin

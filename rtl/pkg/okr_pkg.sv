@@ -181,7 +181,7 @@ package okr_pkg;
   typedef struct packed {
     logic           valid;
     logic [VcW-1:0] vc;
-    logic           open;  // the open packet, else the oldest closed one
+    logic           open;   // the open packet, else the oldest closed one
   } ibuf_disc_t;
 
   // ROUTE REQUEST AND RESULT
@@ -216,31 +216,31 @@ package okr_pkg;
 
   // CONFIGURATION
   typedef struct packed {
-    logic                            port_reset;
-    port_role_e                      role;
-    logic [NumVcs-1:0]               legal_vcs;
-    logic [DestW-1:0]                dest_limit;
-    logic [7:0]                      ds_reserve;
-    logic [OccW-1:0]                 ds_shared;
-    logic [TimeoutW-1:0]             wdog_timeout;
-    logic [TimeoutW-1:0]             open_timeout;
-    logic [TimeoutW-1:0]             leak_timeout;
-    logic [NumVcs-1:0]               drain_clear;  // one-cycle pulse per VC
+    logic                port_reset;
+    port_role_e          role;
+    logic [NumVcs-1:0]   legal_vcs;
+    logic [DestW-1:0]    dest_limit;
+    logic [7:0]          ds_reserve;
+    logic [OccW-1:0]     ds_shared;
+    logic [TimeoutW-1:0] wdog_timeout;
+    logic [TimeoutW-1:0] open_timeout;
+    logic [TimeoutW-1:0] leak_timeout;
+    logic [NumVcs-1:0]   drain_clear;   // one-cycle pulse per VC
   } port_cfg_t;
 
   typedef struct packed {
-    logic                                      table_bank;  // active bank
-    logic                                      adaptive_en;
-    logic [3:0]                                term_bits;
-    logic [3:0]                                switch_bits;
-    logic [9:0]                                my_group;
-    logic [5:0]                                my_switch;
-    logic [1:0]                                clos_level;
+    logic table_bank;  // active bank
+    logic adaptive_en;
+    logic [3:0] term_bits;
+    logic [3:0] switch_bits;
+    logic [9:0] my_group;
+    logic [5:0] my_switch;
+    logic [1:0] clos_level;
     logic [NumCongThresh-1:0][CongThreshW-1:0] cong_thresh;
-    logic [CongW:0]                            df_bias;
+    logic [CongW:0] df_bias;
     logic [NumTrafficClasses-1:0][WeightW-1:0] clos_weight;
-    logic [CodeW-1:0]                          inject_mask;
-    logic [MaxPorts-1:0][1:0]                  roles;  // every port's role, for the route units
+    logic [CodeW-1:0] inject_mask;
+    logic [MaxPorts-1:0][1:0] roles;  // every port's role, for the route units
   } glob_cfg_t;
 
   // EVENTS AND ERROR RECORDS
@@ -271,10 +271,10 @@ package okr_pkg;
   typedef struct packed {
     logic                valid;
     logic                write;
-    logic                bcast;  // table write to every port
+    logic                bcast;        // table write to every port
     logic [PortW-1:0]    port;
     logic                table_space;
-    logic [12:0]         addr;  // byte offset within the port or table space
+    logic [12:0]         addr;         // byte offset within the port or table space
     logic [CsrDataW-1:0] wdata;
     logic [3:0]          strb;
   } csr_req_t;

@@ -2,20 +2,20 @@
 module okr_row_buf
   import okr_pkg::*;
 #(
-  localparam int unsigned KeyW = TimeW - 1
+    localparam int unsigned KeyW = TimeW - 1
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic       [  ColW-1:0]           my_col_i,
-  input  logic       [ TimeW-1:0]           now_i,
-  input  int_flit_t                         row_i,         // raw row bus
-  output logic       [NumVcs-1:0]           head_valid_o,
-  output flit_side_t [NumVcs-1:0]           head_side_o,
-  output logic       [NumVcs-1:0][KeyW-1:0] head_key_o,
-  input  logic                              grant_i,       // head of grant_vc_i leaves this cycle
-  input  logic       [   VcW-1:0]           grant_vc_i,
-  output vc_credit_t                        credit_o,      // registered
-  output int_flit_t                         flit_o         // two cycles after the grant
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic       [  ColW-1:0]           my_col_i,
+    input  logic       [ TimeW-1:0]           now_i,
+    input  int_flit_t                         row_i,         // raw row bus
+    output logic       [NumVcs-1:0]           head_valid_o,
+    output flit_side_t [NumVcs-1:0]           head_side_o,
+    output logic       [NumVcs-1:0][KeyW-1:0] head_key_o,
+    input  logic                              grant_i,       // head of grant_vc_i leaves this cycle
+    input  logic       [   VcW-1:0]           grant_vc_i,
+    output vc_credit_t                        credit_o,      // registered
+    output int_flit_t                         flit_o         // two cycles after the grant
 );
 
   `include "okr_assert.svh"
@@ -238,16 +238,16 @@ module okr_row_buf
   end
 
   okr_ram_1r1w #(
-    .Depth(SwBufEntries),
-    .Width(FlitW)
+      .Depth(SwBufEntries),
+      .Width(FlitW)
   ) u_ram (
-    .clk_i  (clk_i),
-    .we_i   (in_valid_q),
-    .waddr_i(wr_entry),
-    .wdata_i(in_data_q),
-    .re_i   (rd_valid_q),
-    .raddr_i(rd_entry_q),
-    .rdata_o(rd_data)
+      .clk_i  (clk_i),
+      .we_i   (in_valid_q),
+      .waddr_i(wr_entry),
+      .wdata_i(in_data_q),
+      .re_i   (rd_valid_q),
+      .raddr_i(rd_entry_q),
+      .rdata_o(rd_data)
   );
 
   assign flit_o.valid = out_valid_q;
@@ -289,7 +289,7 @@ module okr_row_buf
                     && head_side_q[v].out_col == my_col_i)
     `OKR_ASSERT(head_key_a,
                 head_valid_q[v] |-> head_key_q[v] == '1 || head_key_q[v] == age_key(
-                  now_i - head_side_q[v].arrival
+                    now_i - head_side_q[v].arrival
                 ))
     `OKR_ASSERT(head_bypass_a, head_valid_q[v] && count_q[v] == '0 |-> head_side_q[v] == in_side_q)
   end

@@ -2,19 +2,19 @@
 module okr_sw_alloc
   import okr_pkg::*;
 #(
-  parameter int unsigned NumRows = 8,
-  parameter int unsigned NumCols = 8,
-  localparam int unsigned KeyW = TimeW - 1
+    parameter int unsigned NumRows = 8,
+    parameter int unsigned NumCols = 8,
+    localparam int unsigned KeyW = TimeW - 1
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic [NumCols-1:0][NumVcs-1:0] head_valid_i,
-  input flit_side_t [NumCols-1:0][NumVcs-1:0] head_side_i,
-  input logic [NumCols-1:0][NumVcs-1:0][KeyW-1:0] head_key_i,  // saturated age
-  input vc_credit_t [NumRows-1:0] col_credit_i,  // raw
-  output logic [NumCols-1:0] grant_o,  // by row buffer
-  output logic [NumCols-1:0][VcW-1:0] grant_vc_o,
-  output logic [NumRows-1:0][NumCols-1:0] col_grant_o  // by column channel, one-hot
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [NumCols-1:0][NumVcs-1:0] head_valid_i,
+    input flit_side_t [NumCols-1:0][NumVcs-1:0] head_side_i,
+    input logic [NumCols-1:0][NumVcs-1:0][KeyW-1:0] head_key_i,  // saturated age
+    input vc_credit_t [NumRows-1:0] col_credit_i,  // raw
+    output logic [NumCols-1:0] grant_o,  // by row buffer
+    output logic [NumCols-1:0][VcW-1:0] grant_vc_o,
+    output logic [NumRows-1:0][NumCols-1:0] col_grant_o  // by column channel, one-hot
 );
 
   `include "okr_assert.svh"
@@ -93,18 +93,18 @@ module okr_sw_alloc
 
   for (genvar b = 0; b < NumCols; b++) begin : gen_input_stage
     okr_sw_arb #(
-      .N   (NumVcs),
-      .KeyW(KeyW)
+        .N   (NumVcs),
+        .KeyW(KeyW)
     ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (eligible[b]),
-      .urgent_i (urgent[b]),
-      .key_i    (head_key_i[b]),
-      .hold_i   (holds_lock[b]),
-      .advance_i(grant_o[b]),
-      .grant_o  (pick[b]),
-      .valid_o  (pick_valid[b])
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (eligible[b]),
+        .urgent_i (urgent[b]),
+        .key_i    (head_key_i[b]),
+        .hold_i   (holds_lock[b]),
+        .advance_i(grant_o[b]),
+        .grant_o  (pick[b]),
+        .valid_o  (pick_valid[b])
     );
   end
 
@@ -143,18 +143,18 @@ module okr_sw_alloc
 
   for (genvar r = 0; r < NumRows; r++) begin : gen_output_stage
     okr_sw_arb #(
-      .N   (NumCols),
-      .KeyW(KeyW)
+        .N   (NumCols),
+        .KeyW(KeyW)
     ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (col_req[r]),
-      .urgent_i (pick_urgent),
-      .key_i    (pick_key),
-      .hold_i   ('0),
-      .advance_i(1'b1),
-      .grant_o  (col_grant_o[r]),
-      .valid_o  (col_valid[r])
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (col_req[r]),
+        .urgent_i (pick_urgent),
+        .key_i    (pick_key),
+        .hold_i   ('0),
+        .advance_i(1'b1),
+        .grant_o  (col_grant_o[r]),
+        .valid_o  (col_valid[r])
     );
   end
 
@@ -272,8 +272,8 @@ module okr_sw_alloc
     for (genvar v = 0; v < NumVcs; v++) begin : gen_vc
       `OKR_ASSERT(credit_range_a, credit_count_q[r][v] <= VcDepthW'(VcDepth))
       `OKR_ASSERT(
-        credit_no_excess_a,
-        credit_return[r][v] && !col_vc_grant[r][v] |-> credit_count_q[r][v] < VcDepthW'(VcDepth))
+          credit_no_excess_a,
+          credit_return[r][v] && !col_vc_grant[r][v] |-> credit_count_q[r][v] < VcDepthW'(VcDepth))
       `OKR_ASSERT(credit_no_overdraw_a,
                   col_vc_grant[r][v] && !credit_return[r][v] |-> credit_count_q[r][v] != '0)
       `OKR_ASSERT(lock_owner_grants_a,

@@ -1,17 +1,17 @@
 // Subswitch arbiter: urgent requests first, then oldest, then lock holders, then round robin.
 module okr_sw_arb #(
-  parameter int unsigned N = 8,
-  parameter int unsigned KeyW = 9
+    parameter int unsigned N = 8,
+    parameter int unsigned KeyW = 9
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  logic [N-1:0]           req_i,
-  input  logic [N-1:0]           urgent_i,   // waited past the urgency threshold
-  input  logic [N-1:0][KeyW-1:0] key_i,      // saturated age, larger is older
-  input  logic [N-1:0]           hold_i,     // holds a column lock
-  input  logic                   advance_i,  // the grant was taken
-  output logic [N-1:0]           grant_o,
-  output logic                   valid_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic [N-1:0]           req_i,
+    input  logic [N-1:0]           urgent_i,   // waited past the urgency threshold
+    input  logic [N-1:0][KeyW-1:0] key_i,      // saturated age, larger is older
+    input  logic [N-1:0]           hold_i,     // holds a column lock
+    input  logic                   advance_i,  // the grant was taken
+    output logic [N-1:0]           grant_o,
+    output logic                   valid_o
 );
 
   `include "okr_assert.svh"
@@ -50,14 +50,14 @@ module okr_sw_arb #(
 
   // ROUND ROBIN
   okr_rr_arb #(
-    .N(N)
+      .N(N)
   ) u_rr (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (candidates),
-    .advance_i(advance_i),
-    .grant_o  (grant_o),
-    .valid_o  (valid_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (candidates),
+      .advance_i(advance_i),
+      .grant_o  (grant_o),
+      .valid_o  (valid_o)
   );
 
   `OKR_ASSERT(grant_in_req_a, (grant_o & ~req_i) == '0)

@@ -1,16 +1,16 @@
 // Switch half of a tile: row buffers, subswitch allocator and crossbar to the column channels.
 module okr_switch #(
-  parameter int unsigned NumRows = 8,
-  parameter int unsigned NumCols = 8
+    parameter int unsigned NumRows = 8,
+    parameter int unsigned NumCols = 8
 ) (
-  input  logic                                       clk_i,
-  input  logic                                       rst_ni,
-  input  logic                [   okr_pkg::ColW-1:0] my_col_i,
-  input  logic                [  okr_pkg::TimeW-1:0] now_i,
-  input  okr_pkg::int_flit_t  [okr_pkg::MaxCols-1:0] row_i,
-  output okr_pkg::vc_credit_t [okr_pkg::MaxCols-1:0] row_credit_o,
-  output okr_pkg::int_flit_t  [okr_pkg::MaxRows-1:0] col_o,
-  input  okr_pkg::vc_credit_t [okr_pkg::MaxRows-1:0] col_credit_i
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                [   okr_pkg::ColW-1:0] my_col_i,
+    input  logic                [  okr_pkg::TimeW-1:0] now_i,
+    input  okr_pkg::int_flit_t  [okr_pkg::MaxCols-1:0] row_i,
+    output okr_pkg::vc_credit_t [okr_pkg::MaxCols-1:0] row_credit_o,
+    output okr_pkg::int_flit_t  [okr_pkg::MaxRows-1:0] col_o,
+    input  okr_pkg::vc_credit_t [okr_pkg::MaxRows-1:0] col_credit_i
 );
 
   import okr_pkg::*;
@@ -27,18 +27,18 @@ module okr_switch #(
 
   for (genvar c = 0; c < NumCols; c++) begin : gen_row_buf
     okr_row_buf u_row_buf (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .my_col_i    (my_col_i),
-      .now_i       (now_i),
-      .row_i       (row_i[c]),
-      .head_valid_o(head_valid[c]),
-      .head_side_o (head_side[c]),
-      .head_key_o  (head_key[c]),
-      .grant_i     (grant[c]),
-      .grant_vc_i  (grant_vc[c]),
-      .credit_o    (row_credit_o[c]),
-      .flit_o      (buf_flit[c])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .my_col_i    (my_col_i),
+        .now_i       (now_i),
+        .row_i       (row_i[c]),
+        .head_valid_o(head_valid[c]),
+        .head_side_o (head_side[c]),
+        .head_key_o  (head_key[c]),
+        .grant_i     (grant[c]),
+        .grant_vc_i  (grant_vc[c]),
+        .credit_o    (row_credit_o[c]),
+        .flit_o      (buf_flit[c])
     );
   end
 
@@ -50,18 +50,18 @@ module okr_switch #(
   logic [NumRows-1:0][NumCols-1:0] col_grant;
 
   okr_sw_alloc #(
-    .NumRows(NumRows),
-    .NumCols(NumCols)
+      .NumRows(NumRows),
+      .NumCols(NumCols)
   ) u_alloc (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .head_valid_i(head_valid),
-    .head_side_i (head_side),
-    .head_key_i  (head_key),
-    .col_credit_i(col_credit_i[NumRows-1:0]),
-    .grant_o     (grant),
-    .grant_vc_o  (grant_vc),
-    .col_grant_o (col_grant)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .head_valid_i(head_valid),
+      .head_side_i (head_side),
+      .head_key_i  (head_key),
+      .col_credit_i(col_credit_i[NumRows-1:0]),
+      .grant_o     (grant),
+      .grant_vc_o  (grant_vc),
+      .col_grant_o (col_grant)
   );
 
   // CROSSBAR

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Elaborate in Yosys and fail on latches, loops, undriven or multiply driven nets and initial values.
+# read_slang turns an incomplete always_comb into a mux that feeds itself, which check reports as a loop.
 # Usage: elab.sh <top> <build 0|1> <rows> <cols> [blackboxed module]
 set -euo pipefail
 top=$1

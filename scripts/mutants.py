@@ -25,8 +25,8 @@ OPERATORS = [
     (r" > ", " >= "),
     (r" >= ", " > "),
     (r"\+ *1'b1", "- 1'b1"),
-    (r"\+ 1\b", "+ 2"),
-    (r"- 1\b", "- 2"),
+    (r"\+ 1(?![\w'])", "+ 2"),
+    (r"- 1(?![\w'])", "- 2"),
     (r"1'b1", "1'b0"),
     (r"1'b0", "1'b1"),
     (r"\|", "&"),
@@ -38,8 +38,8 @@ OPERATORS = [
 CONTROL = re.compile(r"\b(if|else|case)\b|valid|ready|grant|state|credit|lock|empty|full|"
                      r"owner|drain|session|count|_q\b")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|"
-                  r"typedef|logic|end|begin|always|assign\s+\w+\s*=\s*'0;)|OKR_ASSERT|OKR_COVER|"
-                  r"\$error|\$display")
+                  r"typedef|logic|end|begin|always|for\s*\(|if\s*\(!rst_ni\)|"
+                  r"assign\s+\w+\s*=\s*'0;)|OKR_ASSERT|OKR_COVER|\$error|\$display")
 
 
 def candidate_lines(unit_dirs):
@@ -75,15 +75,21 @@ def shuf(entries, seed, count):
     return [tuple(l.split("\t")) for l in result.stdout.splitlines()]
 
 
+NOTE = ("# Deliberate test bugs. Each row is a one-line fault that is applied to a copy of the\n"
+        "# repository and run against its test, to show that the test catches it.\n")
+
+
 def load():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE) as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [l for l in handle if not l.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def save(rows):
     with open(TABLE, "w", newline="") as handle:
+        handle.write(NOTE)
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
@@ -92,12 +98,16 @@ def save(rows):
 def draw(args):
     rows = load()
     taken = {(r["file"], r["line"]) for r in rows}
-    control, data = candidate_lines(args.units)
-    control = [e for e in control if (e[1], str(e[2])) not in taken]
-    data = [e for e in data if (e[1], str(e[2])) not in taken]
-    half = args.count // 2
-    picked = [("control", e) for e in shuf(control, args.seed, half)]
-    picked += [("data", e) for e in shuf(data, args.seed, args.count - half)]
+    per_unit = args.count // len(args.units)
+    picked = []
+    for index, unit in enumerate(args.units):
+        control, data = candidate_lines([unit])
+        control = [e for e in control if (e[1], str(e[2])) not in taken]
+        data = [e for e in data if (e[1], str(e[2])) not in taken]
+        # Alternate which kind gets the odd share, so that half the faults are in control logic.
+        n_control = (per_unit + (index % 2)) // 2
+        picked += [("control", e) for e in shuf(control, f"{args.seed}-{unit}", n_control)]
+        picked += [("data", e) for e in shuf(data, f"{args.seed}-{unit}", per_unit - n_control)]
     next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
     for kind, (unit, path, number) in picked:
         with open(path) as handle:

@@ -7,7 +7,7 @@ RTL_F      := -f rtl/okr_common.f -f rtl/okr_router.f
 JOBS       ?= $(shell nproc)
 ONLY       ?=
 
-.PHONY: ci lint test elab clean
+.PHONY: ci lint test elab mutants clean
 
 ci: lint test elab
 
@@ -42,3 +42,8 @@ elab:
 
 clean:
 	rm -rf build
+
+# MUTANTS
+# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy and run against its test.
+mutants:
+	python3 scripts/mutants.py run --jobs $(JOBS)

@@ -148,10 +148,13 @@ def run(args):
             survivors += 1
             continue
         result = subprocess.run(["python3", "scripts/run_tests.py", "--out", "build/test",
-                                 "--only", row["test"], "--jobs", str(args.jobs)],
+                                 "--only", row["test"], "--jobs", str(args.jobs),
+                                 "--timeout", "900"],
                                 cwd=work, capture_output=True, text=True)
         text = result.stdout
-        killed = "FAIL " in text and "build failed" not in text
+        # A wall-clock time-out is no kill. The testbench's cycle watchdog reports a failure.
+        fails = [l for l in text.splitlines() if l.startswith("FAIL ")]
+        killed = any("time-out" not in l and "build failed" not in l for l in fails)
         if "BUILD FAILED" in text:
             status = "NOBUILD "
             survivors += 1

@@ -1,0 +1,2 @@
+rtl/top/okr_tile.sv
+rtl/top/okr_router.sv

@@ -43,17 +43,25 @@ def read_list(path, only):
 def build(config, out, threads):
     top, filelist, variant, rows, cols = CONFIGS[config]
     obj = os.path.join(out, config)
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint",
+    cmd = ["verilator", "--main", "--exe", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
-           "-CFLAGS", "-O1", "--Mdir", obj, "-o", "tb", "--top-module", top,
+           "--Mdir", obj, "-o", "tb", "--top-module", top,
            f"-GBuild={variant}", f"-GNumRows={rows}", f"-GNumCols={cols}",
            "-f", "rtl/okr_common.f", "-f", "rtl/okr_router.f", "-f", filelist,
            "lint/verilator.vlt"]
-    if threads > 1:
-        cmd += ["--build-jobs", str(threads)]
     os.makedirs(obj, exist_ok=True)
+    # The testbench's test tasks are inlined into one very large coroutine in the root class,
+    # which takes minutes to compile optimized. It is compiled without optimization, and the
+    # design and the BFMs with -O1.
+    with open(os.path.join(obj, "opt.mk"), "w") as handle:
+        handle.write(f"OPT_FAST := -O1\nOPT_SLOW := -O1\nOPT_GLOBAL := -O1\n"
+                     f"V{top}___024root__%.o: OPT_FAST := -O0\n"
+                     f"V{top}___024root__%.o: VK_PCH_I_FAST := -include V{top}__pch.h\n")
     with open(os.path.join(obj, "build.log"), "w") as log:
         result = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT)
+        if result.returncode == 0:
+            result = subprocess.run(["make", "-C", obj, "-f", f"V{top}.mk", "-f", "opt.mk",
+                                     f"-j{threads}"], stdout=log, stderr=subprocess.STDOUT)
     return config, result.returncode == 0
 
 

@@ -155,7 +155,10 @@ def run(args):
         # A wall-clock time-out is no kill. The testbench's cycle watchdog reports a failure.
         fails = [l for l in text.splitlines() if l.startswith("FAIL ")]
         killed = any("time-out" not in l and "build failed" not in l for l in fails)
-        if "BUILD FAILED" in text:
+        if " tests, " not in text:
+            status = "NORUN   "
+            survivors += 1
+        elif "BUILD FAILED" in text:
             status = "NOBUILD "
             survivors += 1
         elif killed:

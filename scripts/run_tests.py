@@ -17,6 +17,10 @@ CONFIGS = {
     "clos8x8": ("tb_router", "dv/dv.f", 1, 8, 8),
     "ibuf_df": ("tb_ibuf", "dv/unit/ibuf/ibuf.f", 0, 2, 2),
     "ibuf_clos": ("tb_ibuf", "dv/unit/ibuf/ibuf.f", 1, 2, 2),
+    "route_df": ("tb_route", "dv/unit/route/route.f", 0, 4, 4),
+    "route_clos": ("tb_route", "dv/unit/route/route.f", 1, 4, 4),
+    "swout_df": ("tb_swout", "dv/unit/swout/swout.f", 0, 4, 4),
+    "swout_clos": ("tb_swout", "dv/unit/swout/swout.f", 1, 4, 4),
 }
 
 
@@ -34,7 +38,7 @@ def read_list(path, only):
                 sys.exit(f"{path}:{number}: unknown marker '{fields[3]}'")
             test = {"config": fields[0], "name": fields[1], "seed": int(fields[2]),
                     "xfail": len(fields) == 4}
-            if only and not re.search(only, f"{test['config']}/{test['name']}"):
+            if only and not re.search(only, f"{test['config']}/{test['name']}/{test['seed']}"):
                 continue
             tests.append(test)
     return tests

@@ -223,7 +223,9 @@ packet (one link-down count each) and lets released packets drain through the
 router without credit. ``ready_o`` rises again when the buffer is empty. Flits
 received outside a session are ignored. At link-down the tx discards the rest
 of a packet in progress, counts it, and sends nothing until the next link-up.
-At link-up the tx credit state returns to its reset values.
+At link-up the tx credit state returns to its reset values. The flit driven
+on ``tx_flit_o`` in the cycle ``link_up_i`` falls is lost by the link layer
+and still counted as sent, because the tx pins are registered.
 
 A credit return from the downstream beyond what is outstanding on that VC is
 clipped and counted as excess credit. This includes a return on a VC with

@@ -107,6 +107,14 @@ slot is freed or when it is dropped. A flit dropped because its VC is not
 legal is credited on the VC number it arrived on, because a neighbor built
 like this router has debited that VC. Only overrun flits go uncredited.
 
+``ready_o`` follows the session. Outside a session it rises when the port is
+out of port reset, the buffer is empty, the ingress holds no packet and no tx
+discard is in the middle of a packet. Once the link is up it stays high until
+the session ends. A new session starts only after ``link_up_i`` has been seen
+low since the previous one ended. A port reset during a session ends it, and
+its open packets count as link down. A credit is owed for a freed slot only
+when the session is active in the cycle of the free.
+
 Route results come back a fixed number of cycles after their header, in
 order. Several closed packets of one VC can wait for their results, for
 example 1-flit packets back to back. The checker decides the packets of one
@@ -126,6 +134,10 @@ Each bank has a free list, and an ownership bitmap covers all 256 slots.
 Allocating an owned slot or freeing a free one is logged with the slot number.
 A buffer that stays idle for ``LEAK_TIMEOUT`` cycles with slots still owned
 reports a leak.
+
+The leak check counts idle cycles, in which nothing is written, read,
+released, discarded or walked and no released packet waits in a queue. A
+stalled output therefore never looks like a leak.
 
 A next-slot array links the flits. The packet being received on each VC is a
 private chain. At release the chain is appended to one of 64 queues, one per
@@ -266,7 +278,39 @@ so packets never interleave within an output VC.
 
 The link carries one flit per cycle from the owned VCs with a flit ready,
 round robin in the dragonfly build and deficit round robin in flits, weighted
-by traffic class, in the Clos build.
+by traffic class, in the Clos build. A weight of zero counts as one, a class
+that runs dry gives up the rest of its quantum, and the two VCs of a class
+take turns.
+
+The downstream credit state keeps an outstanding count per VC. A VC uses its
+reserve first and the shared pool beyond it, and a packet starts only when
+its whole length fits. The reserve and shared sizes must not change during a
+session. A return beyond the outstanding count is clipped and logged with
+the outstanding count, the VC and the returned count in the detail field.
+
+At link-down a packet with at least one flit sent has the rest of it
+discarded and counted once as tx link down. A packet that has started but
+sent nothing keeps its claim and starts again against the new session's
+credits. Packets that have not started wait for the link, and the watchdog
+drains them if the link stays down. In port reset every packet that reaches
+the head is discarded whole and counted as tx port reset, including one
+that had already started.
+
+Stuck-output watchdog
+---------------------
+
+Each output VC has a progress timer. It runs while the VC has credits
+outstanding, owns a packet or has one waiting, and it restarts on every
+credit return on that VC. At ``WDOG_TIMEOUT`` the VC enters drain. A packet
+that has started finishes, because its credits were reserved. After that
+every column buffer discards whole packets of that VC in parallel, one packet
+start per column buffer per cycle, and credits them internally. Drain works
+only at packet boundaries, because each column-buffer VC keeps a
+discard-to-tail state, so no stub is left at a column head. Drain ends on a
+credit return on the VC, on a write to ``DRAIN_CLEAR``, at link-up and at
+port reset. Ending at link-up matters when a link stays down longer than the
+timeout, because after link-up nothing is outstanding and no credit could
+ever come back to end it.
 
 Budgets
 -------

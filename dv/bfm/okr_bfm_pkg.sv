@@ -1,0 +1,392 @@
+// Link-layer agents that the per-port bus-functional models step every cycle.
+package okr_bfm_pkg;
+
+  import okr_pkg::*;
+  import okr_tlm_pkg::*;
+  import okr_sb_pkg::*;
+
+  typedef enum int {
+    CreditImmediate,
+    CreditDelay,
+    CreditRate,
+    CreditStop
+  } credit_policy_e;
+
+  // RX AGENT
+  // Plays the upstream transmitter. It starts a packet only when its credits cover every flit,
+  // with a reserve per VC used first and one shared pool beyond it, as the router's input
+  // buffer accounts them.
+  class okr_rx_agent;
+    int unsigned     port;
+    okr_rng          rng;
+    okr_scoreboard   sb;
+    okr_packet       queue         [NumVcs] [$];
+    okr_packet       active        [NumVcs];
+    int unsigned     position      [NumVcs];
+    int              outstanding   [NumVcs];
+    int unsigned     reserve;
+    int unsigned     shared;
+    int unsigned     num_active;
+    int unsigned     max_active;
+    int unsigned     gap_percent;
+    int unsigned     settle_cycles;
+    bit              want_up;
+    bit              link_up;
+    longint unsigned up_cycle;
+    longint unsigned down_cycle;
+    int unsigned     start_pointer;
+    int unsigned     send_pointer;
+    longint unsigned sent_flits;
+    longint unsigned credits_back;
+
+    function new(int unsigned port_index, okr_scoreboard scoreboard, bit [63:0] seed);
+      port = port_index;
+      sb = scoreboard;
+      rng = new(seed ^ (64'(port_index) << 32) ^ 64'h52580000);
+      reserve = VcReserve;
+      shared = SharedSlots;
+      num_active = 0;
+      max_active = 1;
+      gap_percent = 0;
+      settle_cycles = 4;
+      want_up = 1'b0;
+      link_up = 1'b0;
+      up_cycle = 0;
+      down_cycle = 0;
+      start_pointer = 0;
+      send_pointer = 0;
+      sent_flits = 0;
+      credits_back = 0;
+      for (int v = 0; v < NumVcs; v++) begin
+        active[v] = null;
+        position[v] = 0;
+        outstanding[v] = 0;
+      end
+    endfunction
+
+    function void push(okr_packet pkt);
+      queue[pkt.in_vc].push_back(pkt);
+    endfunction
+
+    function int unsigned queued();
+      int unsigned total;
+      total = num_active;
+      for (int v = 0; v < NumVcs; v++) total += queue[v].size();
+      return total;
+    endfunction
+
+    function int unsigned queued_vc(int unsigned vc);
+      return queue[vc].size() + (active[vc] != null ? 1 : 0);
+    endfunction
+
+    function bit idle();
+      return queued() == 0;
+    endfunction
+
+    function bit credits_home();
+      for (int v = 0; v < NumVcs; v++) if (outstanding[v] != 0) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function int shared_in_use();
+      int total;
+      total = 0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (outstanding[v] > int'(reserve)) total += outstanding[v] - int'(reserve);
+      end
+      return total;
+    endfunction
+
+    function bit can_start(int unsigned vc, int unsigned flits);
+      int shared_before;
+      int shared_after;
+      shared_before = outstanding[vc] > int'(reserve) ? outstanding[vc] - int'(reserve) : 0;
+      shared_after = (outstanding[vc] + int'(flits)) > int'(reserve) ?
+          outstanding[vc] + int'(flits) - int'(reserve) : 0;
+      return shared_in_use() + (shared_after - shared_before) <= int'(shared);
+    endfunction
+
+    // Packets cut by the link-down are lost. Packets not begun go back to the head of their
+    // queue for the next session.
+    function void take_down(longint unsigned cycle);
+      down_cycle = cycle;
+      sb.link_downs[port]++;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (active[v] != null) begin
+          if (position[v] == 0) queue[v].push_front(active[v]);
+          else sb.rx_cut(active[v], position[v]);
+          active[v] = null;
+        end
+      end
+      num_active = 0;
+    endfunction
+
+    function void tick(longint unsigned cycle, bit ready, link_credit_t credit,
+                       output link_flit_t flit, output bit link_up_out);
+      int unsigned vc;
+      flit = '0;
+
+      // Credit return
+      if (credit.valid && !link_up && cycle > down_cycle + 4) begin
+        dv_error($sformatf("rx %0d: credit on vc %0d outside a link session", port, credit.vc));
+      end
+      if (credit.valid && link_up) begin
+        if (credit.count == 0) begin
+          dv_error($sformatf("rx %0d: credit return with count 0 on vc %0d", port, credit.vc));
+        end else if (int'(credit.count) > outstanding[credit.vc]) begin
+          dv_error($sformatf(
+                   "rx %0d: %0d credits returned on vc %0d with %0d outstanding",
+                   port,
+                   credit.count,
+                   credit.vc,
+                   outstanding[credit.vc]
+                   ));
+          outstanding[credit.vc] = 0;
+        end else begin
+          outstanding[credit.vc] -= int'(credit.count);
+        end
+        credits_back += credit.count;
+      end
+
+      // Link session
+      if (!link_up && want_up && ready) begin
+        link_up  = 1'b1;
+        up_cycle = cycle;
+        for (int v = 0; v < NumVcs; v++) outstanding[v] = 0;
+      end else if (link_up && !want_up) begin
+        link_up = 1'b0;
+        take_down(cycle);
+      end
+      link_up_out = link_up;
+      if (!link_up || cycle < up_cycle + settle_cycles) return;
+
+      // Packet starts
+      for (int i = 0; i < NumVcs; i++) begin
+        vc = (start_pointer + i) % NumVcs;
+        if (active[vc] == null && queue[vc].size() != 0 && num_active < max_active && can_start(
+                vc, queue[vc][0].nflits
+            )) begin
+          active[vc]   = queue[vc].pop_front();
+          position[vc] = 0;
+          outstanding[vc] += int'(active[vc].nflits);
+          num_active++;
+        end
+      end
+      start_pointer = (start_pointer + 1) % NumVcs;
+
+      // One flit, with an optional gap
+      if (num_active == 0) return;
+      if (gap_percent != 0 && rng.chance(gap_percent)) return;
+      for (int i = 0; i < NumVcs; i++) begin
+        vc = (send_pointer + i) % NumVcs;
+        if (active[vc] != null) break;
+      end
+      flit = active[vc].wire_flit(position[vc]);
+      if (position[vc] == 0) active[vc].hdr_cycle = cycle + 1;
+      position[vc]++;
+      sent_flits++;
+      sb.count_rx_flit();
+      if (position[vc] == active[vc].nflits) begin
+        active[vc].sent = 1'b1;
+        active[vc] = null;
+        num_active--;
+        send_pointer = (vc + 1) % NumVcs;
+      end else if (rng.chance(50)) begin
+        send_pointer = (vc + 1) % NumVcs;
+      end
+    endfunction
+  endclass
+
+  // TX AGENT
+  // Plays the downstream receiver. It holds one credit per flit received until its policy
+  // returns it, and checks framing per VC, poison and the router's use of the credits.
+  class okr_tx_agent;
+    int unsigned     port;
+    okr_rng          rng;
+    okr_scoreboard   sb;
+    credit_policy_e  policy;
+    int unsigned     delay_min;
+    int unsigned     delay_max;
+    int unsigned     rate_period;
+    int unsigned     reserve;
+    int unsigned     shared;
+    int              held        [NumVcs];
+    longint unsigned due         [NumVcs] [$];
+    longint unsigned last_due    [NumVcs];
+    bit              open        [NumVcs];
+    int unsigned     current_id  [NumVcs];
+    int unsigned     index       [NumVcs];
+    localparam int unsigned DownGrace = 4;
+    bit              link_q;
+    bit              cut_pending;
+    longint unsigned down_cycle;
+    longint unsigned next_rate;
+    int unsigned     return_pointer;
+    int              excess_vc;
+    longint unsigned flits_seen;
+    longint unsigned pkts_seen;
+    longint unsigned last_credit    [NumVcs];
+
+    function new(int unsigned port_index, okr_scoreboard scoreboard, bit [63:0] seed);
+      port = port_index;
+      sb   = scoreboard;
+      rng  = new(seed ^ (64'(port_index) << 32) ^ 64'h54580000);
+      foreach (last_credit[v]) last_credit[v] = 0;
+      policy = CreditImmediate;
+      delay_min = 0;
+      delay_max = 0;
+      rate_period = 1;
+      reserve = VcReserve;
+      shared = SharedSlots;
+      link_q = 1'b0;
+      cut_pending = 1'b0;
+      down_cycle = 0;
+      next_rate = 0;
+      return_pointer = 0;
+      excess_vc = -1;
+      flits_seen = 0;
+      pkts_seen = 0;
+      reset_session();
+    endfunction
+
+    function void reset_session();
+      for (int v = 0; v < NumVcs; v++) begin
+        held[v] = 0;
+        due[v].delete();
+        last_due[v] = 0;
+        open[v] = 1'b0;
+        current_id[v] = 0;
+        index[v] = 0;
+      end
+    endfunction
+
+    function bit credits_home();
+      for (int v = 0; v < NumVcs; v++) if (held[v] != 0) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function bit any_open();
+      for (int v = 0; v < NumVcs; v++) if (open[v]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void receive(longint unsigned cycle, link_flit_t flit);
+      int unsigned vc;
+      int shared_used;
+      longint unsigned when;
+      vc = flit.vc;
+      if (!link_q && cycle > down_cycle + DownGrace) begin
+        dv_error($sformatf("tx %0d: flit sent while the link is down", port));
+      end
+      if (flit.poison) dv_error($sformatf("tx %0d vc %0d: poison set on a tx flit", port, vc));
+
+      // Framing within the VC
+      if (flit.first) begin
+        if (open[vc]) begin
+          dv_error($sformatf(
+                   "tx %0d vc %0d: header while packet %0d is open (interleaved)",
+                   port,
+                   vc,
+                   current_id[vc]
+                   ));
+        end
+        sb.on_header(port, vc, flit.data, cycle, current_id[vc]);
+        sb.on_flit(port, current_id[vc], 0, flit.data, flit.last);
+        index[vc] = 1;
+        open[vc]  = !flit.last;
+      end else if (!open[vc]) begin
+        dv_error($sformatf(
+                 "tx %0d vc %0d: flit without header on a closed VC (data %h)", port, vc, flit.data
+                 ));
+      end else begin
+        sb.on_flit(port, current_id[vc], index[vc], flit.data, flit.last);
+        index[vc]++;
+        if (flit.last) open[vc] = 1'b0;
+      end
+      if (flit.last) pkts_seen++;
+      flits_seen++;
+      sb.count_tx_flit(port);
+
+      // Downstream buffer space
+      held[vc]++;
+      shared_used = 0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (held[v] > int'(reserve)) shared_used += held[v] - int'(reserve);
+      end
+      if (shared_used > int'(shared)) begin
+        dv_error($sformatf(
+                 "tx %0d vc %0d: router overran the downstream buffer (%0d shared used)",
+                 port,
+                 vc,
+                 shared_used
+                 ));
+      end
+
+      // Credit due time
+      case (policy)
+        CreditDelay: when = cycle + rng.range(delay_min, delay_max);
+        default: when = cycle;
+      endcase
+      if (when < last_due[vc]) when = last_due[vc];
+      last_due[vc] = when;
+      due[vc].push_back(when);
+    endfunction
+
+    function void tick(longint unsigned cycle, link_flit_t flit, bit link_up,
+                       output link_credit_t credit);
+      int unsigned vc;
+      int unsigned count;
+      credit = '0;
+      if (link_up && !link_q) reset_session();
+      if (!link_up && link_q) begin
+        down_cycle  = cycle;
+        cut_pending = 1'b1;
+      end
+      link_q = link_up;
+      if (flit.valid) receive(cycle, flit);
+
+      // Flits already in the router's output registers may follow the link-down
+      if (cut_pending && cycle >= down_cycle + DownGrace) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (open[v]) sb.tx_cut(port, current_id[v]);
+          open[v] = 1'b0;
+        end
+        cut_pending = 1'b0;
+      end
+      if (!link_up) return;
+
+      if (excess_vc >= 0) begin
+        credit.valid = 1'b1;
+        credit.vc = 3'(excess_vc);
+        credit.count = 1;
+        excess_vc = -1;
+        return;
+      end
+      if (policy == CreditStop) return;
+      if (policy == CreditRate && cycle < next_rate) return;
+      for (int i = 0; i < NumVcs; i++) begin
+        vc = (return_pointer + i) % NumVcs;
+        count = 0;
+        while (count < due[vc].size() && due[vc][count] <= cycle && count < 15) count++;
+        if (policy == CreditRate && count > 1) count = 1;
+        if (count != 0) begin
+          for (int n = 0; n < int'(count); n++) void'(due[vc].pop_front());
+          held[vc] -= int'(count);
+          credit.valid = 1'b1;
+          credit.vc = 3'(vc);
+          credit.count = 4'(count);
+          last_credit[vc] = cycle;
+          return_pointer = (vc + 1) % NumVcs;
+          if (policy == CreditRate) next_rate = cycle + rate_period;
+          break;
+        end
+      end
+    endfunction
+  endclass
+
+  // AGENT HANDLES
+  // Created by the testbench before the first clock edge, stepped by the port modules.
+  okr_rx_agent rx_agents[MaxPorts];
+  okr_tx_agent tx_agents[MaxPorts];
+
+endpackage

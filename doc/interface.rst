@@ -188,6 +188,8 @@ with the bad-turn cause.
 
 Ordered packets take a fixed choice among the valid candidates (or the up
 ports), from a hash of the input port, the destination and the traffic class.
+With adaptive routing off (``ROUTE_CTRL`` bit 0), every packet takes that
+hashed choice.
 Such a flow stays in order while its route does not change. A table commit
 that changes its route can reorder it, so software quiesces an ordered flow
 before such a commit.

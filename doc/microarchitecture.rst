@@ -213,7 +213,9 @@ up port number (h * U) >> 8 in port order, with no divide.
 Adaptive choice. A 16-bit Galois LFSR (taps 0xB400) per port advances 16
 steps per cycle and is seeded from the port number after reset. With
 adaptivity on, an unordered packet picks the less congested of two valid
-candidates, with ties going to the hash. In the dragonfly build a packet
+candidates, with ties going to the hash. A candidate beyond the array is
+never picked by this comparison, so it only causes a discard when the hash
+names it. In the dragonfly build a packet
 from a terminal port to another group may take a non-minimal global port,
 drawn from the LFSR among the global ports other than the minimal one. It
 takes it when the minimal port's level is above twice the other's level plus

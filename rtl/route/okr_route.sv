@@ -430,6 +430,8 @@ module okr_route #(
   logic [PortW-1:0] cand0;
   logic [PortW-1:0] cand1;
   logic entry_unknown;
+  logic cand0_ok;
+  logic cand1_ok;
   logic [CongW-1:0] cand0_cong;
   logic [CongW-1:0] cand1_cong;
   port_role_e cand0_role;
@@ -453,8 +455,9 @@ module okr_route #(
   assign entry_second = s3_q.entry[EntryW-2];
   assign cand1 = s3_q.entry[2*PortW-1:PortW];
   assign cand0 = s3_q.entry[PortW-1:0];
-  assign entry_unknown = !entry_valid || (32'(cand0) >= NumPorts)
-                      || (entry_second && (32'(cand1) >= NumPorts));
+  assign cand0_ok = (32'(cand0) < NumPorts);
+  assign cand1_ok = entry_second && (32'(cand1) < NumPorts);
+  assign entry_unknown = !entry_valid || (take_second ? !cand1_ok : !cand0_ok);
   assign cand0_cong = cong_i[cong_index(cand0)];
   assign cand1_cong = cong_i[cong_index(cand1)];
   assign cand0_role = port_role_e'(gcfg_i.roles[cand0]);
@@ -466,12 +469,15 @@ module okr_route #(
     end
   end
 
-  // Unordered packets take the less congested of two candidates while adaptivity is on.
+  // Unordered packets take the less congested of two candidates while adaptivity is on. A
+  // candidate beyond the array is only taken when the hash names it, and then discarded.
   always_comb begin
     if (!entry_second) begin
       take_second = 1'b0;
     end else if (s3_q.ordered || !gcfg_i.adaptive_en) begin
       take_second = s3_q.hash_bit;
+    end else if (!cand0_ok || !cand1_ok) begin
+      take_second = !cand0_ok && cand1_ok;
     end else begin
       take_second = (cand1_cong < cand0_cong) || ((cand1_cong == cand0_cong) && s3_q.hash_bit);
     end
@@ -498,13 +504,14 @@ module okr_route #(
     end
   end
 
-  // Clos up port: the flow hash for ordered packets, else the less congested draw
+  // Clos up port: the flow hash for ordered packets and with adaptivity off, else the less
+  // congested of two draws
   always_comb begin
     up_found = s3_q.found[1];
-    if (s3_q.ordered) begin
+    if (s3_q.ordered || !gcfg_i.adaptive_en) begin
       up_port  = s3_q.pick[0];
       up_found = s3_q.found[0];
-    end else if (gcfg_i.adaptive_en && (pick_cong[2] < pick_cong[1])) begin
+    end else if (pick_cong[2] < pick_cong[1]) begin
       up_port = s3_q.pick[2];
     end else begin
       up_port = s3_q.pick[1];

@@ -1,0 +1,2 @@
+dv/unit/route/okr_route_model_pkg.sv
+dv/unit/route/tb_route.sv

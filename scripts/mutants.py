@@ -125,8 +125,12 @@ def apply(row, root):
     with open(path) as handle:
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
-        return False
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # The line may have moved. It is gone only if the old text is no longer in the file once.
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
@@ -135,7 +139,8 @@ def apply(row, root):
 
 
 def run(args):
-    rows = [r for r in load() if not args.units or r["unit"] in args.units]
+    rows = [r for r in load() if (not args.units or r["unit"] in args.units)
+            and (not args.ids or r["id"] in args.ids)]
     if not rows:
         sys.exit("no mutants selected")
     survivors = 0
@@ -182,6 +187,7 @@ def main():
     d.add_argument("--test", required=True, help="regex of the catching tests (config/name)")
     r = sub.add_parser("run")
     r.add_argument("--units", nargs="*")
+    r.add_argument("--ids", nargs="*")
     r.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)

@@ -7,7 +7,7 @@ RTL_F      := -f rtl/okr_common.f -f rtl/okr_router.f
 JOBS       ?= $(shell nproc)
 ONLY       ?=
 
-.PHONY: ci lint test elab mutants clean
+.PHONY: ci lint test elab mutants synth clean
 
 ci: lint test elab
 
@@ -47,3 +47,36 @@ clean:
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy and run against its test.
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
+# SYNTH
+# The radix-64 router is synthesized in the OpenROAD flow on ASAP7 as one tile, with its
+# units kept as modules, and as the glue with every tile a black box. OpenSTA then times
+# the tile, and the glue with 64 instances of the tile's timing model, at the slow corner.
+SYN_WORK   ?= $(CURDIR)/build/syn
+SYN_BUILDS ?= dragonfly clos
+SYN_FLOW    = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+              WORK_HOME=$(SYN_WORK) NUM_CORES=2
+
+.PHONY: synth
+synth:
+	@status=0; \
+	for b in $(SYN_BUILDS); do \
+	  v=$${b}_8x8; \
+	  results=$(SYN_WORK)/results/asap7; \
+	  reports=$(SYN_WORK)/reports/asap7; \
+	  $(SYN_FLOW) DESIGN_CONFIG=syn/tile.mk OKR_BUILD=$$b synth || exit 1; \
+	  $(SYN_FLOW) DESIGN_CONFIG=syn/top.mk OKR_BUILD=$$b $$results/okr_router/$$v/1_2_yosys.v || exit 1; \
+	  for m in tile router; do \
+	    OKR_STA_MODE=$$m OKR_SDC=syn/okr.sdc OKR_REPORT_DIR=$$reports/sta/$$v \
+	      OKR_TILE_NETLIST=$$results/okr_tile/$$v/1_2_yosys.v \
+	      OKR_TOP_NETLIST=$$results/okr_router/$$v/1_2_yosys.v \
+	      sta -no_init -no_splash -exit syn/sta.tcl > $$reports/sta_$${m}_$$v.log 2>&1 \
+	      || { echo "synth: OpenSTA failed, see $$reports/sta_$${m}_$$v.log"; exit 1; }; \
+	  done; \
+	  echo "SYNTH $$b 8x8"; \
+	  python3 syn/report.py --sta-dir $$reports/sta/$$v \
+	    --tile-stat $$reports/okr_tile/$$v/synth_stat.txt \
+	    --tile-netlist $$results/okr_tile/$$v/1_2_yosys.v \
+	    --glue-stat $$reports/okr_router/$$v/synth_stat.txt \
+	    --glue-netlist $$results/okr_router/$$v/1_2_yosys.v || status=1; \
+	done; \
+	exit $$status

@@ -427,21 +427,36 @@ module okr_csr #(
   assign irq_o     = irq_q;
 
   // CONFIGURATION OUT
+  // The array is driven from its own copy of the configuration, so that the 64-tile load stays
+  // off the registers that the APB side reads.
+  okr_pkg::glob_cfg_t gcfg_d;
+  okr_pkg::glob_cfg_t gcfg_q;
+
   always_comb begin
-    gcfg_o             = '0;
-    gcfg_o.table_bank  = table_bank_q;
-    gcfg_o.adaptive_en = route_ctrl_q.adaptive_en;
-    gcfg_o.term_bits   = route_ctrl_q.term_bits;
-    gcfg_o.switch_bits = route_ctrl_q.switch_bits;
-    gcfg_o.clos_level  = route_ctrl_q.clos_level;
-    gcfg_o.my_group    = coord_q.my_group;
-    gcfg_o.my_switch   = coord_q.my_switch;
-    gcfg_o.cong_thresh = cong_thresh_q;
-    gcfg_o.df_bias     = df_bias_q;
-    gcfg_o.clos_weight = clos_weight_q;
-    gcfg_o.inject_mask = inject_mask_q;
-    gcfg_o.roles       = roles_all;
+    gcfg_d             = '0;
+    gcfg_d.table_bank  = table_bank_q;
+    gcfg_d.adaptive_en = route_ctrl_q.adaptive_en;
+    gcfg_d.term_bits   = route_ctrl_q.term_bits;
+    gcfg_d.switch_bits = route_ctrl_q.switch_bits;
+    gcfg_d.clos_level  = route_ctrl_q.clos_level;
+    gcfg_d.my_group    = coord_q.my_group;
+    gcfg_d.my_switch   = coord_q.my_switch;
+    gcfg_d.cong_thresh = cong_thresh_q;
+    gcfg_d.df_bias     = df_bias_q;
+    gcfg_d.clos_weight = clos_weight_q;
+    gcfg_d.inject_mask = inject_mask_q;
+    gcfg_d.roles       = roles_all;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gcfg_q <= '0;
+    end else begin
+      gcfg_q <= gcfg_d;
+    end
+  end
+
+  assign gcfg_o = gcfg_q;
 
   // ERROR LOG
   okr_err_log #(

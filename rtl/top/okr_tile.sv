@@ -46,6 +46,19 @@ module okr_tile
 
   `include "okr_assert.svh"
 
+  // CONFIGURATION REGISTER
+  // The global configuration crosses the array, so it is registered here like every other
+  // signal that arrives from outside the tile.
+  glob_cfg_t gcfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gcfg_q <= '0;
+    end else begin
+      gcfg_q <= gcfg_i;
+    end
+  end
+
   // TIMESTAMP
   // Every tile leaves reset in the same cycle, so all copies of the count agree.
   logic [TimeW-1:0] now_q;
@@ -150,7 +163,7 @@ module okr_tile
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .port_num_i    (port_num_i),
-      .gcfg_i        (gcfg_i),
+      .gcfg_i        (gcfg_q),
       .cfg_i         (cfg),
       .cong_i        (cong_levels),
       .req_i         (route_req),
@@ -174,7 +187,7 @@ module okr_tile
   ) u_congestion (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .gcfg_i         (gcfg_i),
+      .gcfg_i         (gcfg_q),
       .credits_used_i (tx_credits_used),
       .col_occupancy_i(col_occupancy),
       .level_o        (level_o),
@@ -215,7 +228,7 @@ module okr_tile
       .tx_credit_i      (tx_credit_i),
       .link_up_i        (link_up_i),
       .cfg_i            (cfg),
-      .gcfg_i           (gcfg_i),
+      .gcfg_i           (gcfg_q),
       .credits_used_o   (tx_credits_used),
       .col_occupancy_o  (col_occupancy),
       .tx_session_o     (tx_session),
@@ -246,7 +259,7 @@ module okr_tile
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .port_num_i    (port_num_i),
-      .gcfg_i        (gcfg_i),
+      .gcfg_i        (gcfg_q),
       .req_i         (csr_req_i),
       .rsp_o         (csr_rsp_o),
       .cfg_o         (cfg),

@@ -1,0 +1,2 @@
+dv/unit/swout/okr_swout_model_pkg.sv
+dv/unit/swout/tb_swout.sv

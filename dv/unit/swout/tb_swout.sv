@@ -1,0 +1,1878 @@
+// Unit testbench of one column of subswitches and output ports against the reference model.
+
+module tb_swout #(
+    parameter okr_pkg::build_e Build = okr_pkg::BuildDragonfly,
+    parameter int unsigned NumRows = 4,
+    parameter int unsigned NumCols = 4
+);
+
+  import okr_pkg::*;
+  import okr_swout_model_pkg::*;
+
+  localparam int unsigned NumInputs = NumRows * NumCols;
+  localparam int unsigned MyCol = NumCols - 1;  // a nonzero column exercises the row-bus filter
+  localparam int unsigned RowCreditLag = 2;  // register and scheduler cycle of the input buffer
+  localparam int unsigned GrantBound = 31 * NumCols;
+  localparam int unsigned ZeroLoadBudget = 8;  // row bus at the target tile to header at tx
+
+  // CLOCK, RESET AND CYCLE COUNT
+  logic   clk;
+  logic   rst_n;
+  longint cyc = 0;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT SIGNALS
+  logic         [  TimeW-1:0] now;
+  int_flit_t    [MaxCols-1:0] row_bus       [NumRows];
+  vc_credit_t   [MaxCols-1:0] row_credit    [NumRows];
+  int_flit_t    [MaxRows-1:0] col_out       [NumRows];
+  vc_credit_t   [MaxRows-1:0] col_credit_in [NumRows];
+  int_flit_t    [MaxRows-1:0] col_in        [NumRows];
+  vc_credit_t   [MaxRows-1:0] col_credit_out[NumRows];
+  link_flit_t                 tx_flit       [NumRows];
+  link_credit_t               tx_credit     [NumRows];
+  logic                       link_up       [NumRows];
+  port_cfg_t                  cfg           [NumRows];
+  glob_cfg_t                  gcfg;
+  logic         [   OccW-1:0] credits_used  [NumRows];
+  logic         [        9:0] col_occupancy [NumRows];
+  logic                       tx_session    [NumRows];
+  logic                       tx_busy       [NumRows];
+  logic         [ NumVcs-1:0] drain         [NumRows];
+  port_events_t               events        [NumRows];
+  err_rec_t                   err           [NumRows];
+
+  for (genvar r = 0; r < NumRows; r++) begin : g_switch
+    okr_switch #(
+        .NumRows(NumRows),
+        .NumCols(NumCols)
+    ) u_switch (
+        .clk_i       (clk),
+        .rst_ni      (rst_n),
+        .my_col_i    (ColW'(MyCol)),
+        .now_i       (now),
+        .row_i       (row_bus[r]),
+        .row_credit_o(row_credit[r]),
+        .col_o       (col_out[r]),
+        .col_credit_i(col_credit_in[r])
+    );
+  end
+
+  for (genvar o = 0; o < NumRows; o++) begin : g_output
+    okr_output #(
+        .Build  (Build),
+        .NumRows(NumRows)
+    ) u_output (
+        .clk_i            (clk),
+        .rst_ni           (rst_n),
+        .col_i            (col_in[o]),
+        .col_credit_o     (col_credit_out[o]),
+        .tx_flit_o        (tx_flit[o]),
+        .tx_credit_i      (tx_credit[o]),
+        .link_up_i        (link_up[o]),
+        .cfg_i            (cfg[o]),
+        .gcfg_i           (gcfg),
+        .credits_used_o   (credits_used[o]),
+        .col_occupancy_o  (col_occupancy[o]),
+        .tx_session_o     (tx_session[o]),
+        .tx_discard_busy_o(tx_busy[o]),
+        .drain_o          (drain[o]),
+        .events_o         (events[o]),
+        .err_o            (err[o])
+    );
+  end
+
+  // COLUMN WIRING
+  // The output at row o takes channel o of the switch at every row r, as in one column of tiles.
+  for (genvar o = 0; o < NumRows; o++) begin : g_wire_out
+    for (genvar r = 0; r < MaxRows; r++) begin : g_wire_row
+      if (r < NumRows) begin : g_used
+        assign col_in[o][r] = col_out[r][o];
+        assign col_credit_in[r][o] = col_credit_out[o][r];
+      end else begin : g_unused
+        assign col_in[o][r] = '0;
+      end
+    end
+  end
+  for (genvar r = 0; r < NumRows; r++) begin : g_wire_spare
+    for (genvar o = NumRows; o < MaxRows; o++) begin : g_spare
+      assign col_credit_in[r][o] = '0;
+    end
+  end
+
+  // TEST STATE
+  string       test_name;
+  int unsigned seed;
+  longint      max_cycles;
+  bit          test_done = 1'b0;
+  bit          running = 1'b0;
+  swout_model  model;
+  int unsigned rng_state;
+  string       metrics          [$];
+  bit          trace = 1'b0;
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int below(int n);
+    return (n <= 1) ? 0 : int'(rnd() % n);
+  endfunction
+
+  function automatic int input_at(int row, int col);
+    return (row % NumRows) * NumCols + (col % NumCols);
+  endfunction
+
+  typedef struct {
+    longint due;
+    int     vc;
+  } due_t;
+
+  // TRAFFIC SOURCES
+  // A source makes packets just in time, so their arrival stamps track their real age unless a
+  // test backdates them.
+  bit                        src_on            [NumInputs];
+  int                        src_left          [NumInputs];  // -1 runs until stopped
+  int                        src_rows          [NumInputs]                           [     $];
+  int                        src_vcs           [NumInputs]                           [     $];
+  int                        src_ptr           [NumInputs];
+  bit                        src_random        [NumInputs];
+  bit        [MaxPktFlits:1] src_lens          [NumInputs];
+  int                        src_depth         [NumInputs];
+  int                        src_gap           [NumInputs];
+  longint                    src_next          [NumInputs];
+  int                        src_age           [NumInputs];
+
+  // ROW-BUS DRIVERS
+  // Each driver behaves like the input scheduler: it stays on a packet to its tail and moves
+  // to another VC only while the current one has no row credit. A held driver finishes the
+  // packets it has started and starts no new one.
+  int                        drv_q             [NumInputs]                           [NumVcs] [$];
+  int                        drv_flit          [NumInputs]                           [NumVcs];
+  int                        drv_credit        [NumInputs]                           [NumVcs];
+  int                        drv_cur           [NumInputs];
+  int                        drv_rr            [NumInputs];
+  bit                        drv_hold          [NumInputs];
+  int                        drv_idle_pct      [NumInputs];
+  due_t                      cred_pipe         [NumInputs]                           [     $];
+  int                        phantom_pct = 0;
+  longint                    phantom_sent = 0;
+
+  // LINK SINKS
+  due_t                      sink_q            [  NumRows]                           [     $];
+  int                        sink_ready        [  NumRows]                           [NumVcs];
+  bit                        link_drv          [  NumRows];
+  bit                        sink_stuck        [  NumRows];
+  int                        sink_delay_min    [  NumRows];
+  int                        sink_delay_max    [  NumRows];
+  int                        sink_gap          [  NumRows];
+  int                        sink_max          [  NumRows];
+  longint                    sink_next         [  NumRows];
+  int                        sink_rr           [  NumRows];
+  bit                        force_valid       [  NumRows];
+  int                        force_vc          [  NumRows];
+  int                        force_count       [  NumRows];
+  port_cfg_t                 cfg_drv           [  NumRows];
+
+  // MONITOR STATE
+  longint                    last_activity = 0;
+  longint                    last_tx           [  NumRows];
+  longint                    drain_rise        [  NumRows]                           [NumVcs];
+  longint                    drain_fall        [  NumRows]                           [NumVcs];
+  logic      [   NumVcs-1:0] drain_prev        [  NumRows];
+
+  // SOURCES AND DRIVERS
+  function automatic int queued_pkts(int source);
+    int total;
+    total = 0;
+    for (int v = 0; v < NumVcs; v++) total += drv_q[source][v].size();
+    return total;
+  endfunction
+
+  function automatic int pick_len(bit [MaxPktFlits:1] lens);
+    int choices[$];
+    for (int l = 1; l <= MaxPktFlits; l++) if (lens[l]) choices.push_back(l);
+    return choices[below(choices.size())];
+  endfunction
+
+  function automatic int inject(int source, int out_row, int vc, int len, int age);
+    int id;
+    id = model.new_packet(source, out_row, vc, len, TimeW'(cyc - age), cyc);
+    drv_q[source][vc].push_back(id);
+    return id;
+  endfunction
+
+  function automatic void source_step(int source);
+    int k;
+    int id;
+    if (!src_on[source] || src_left[source] == 0 || cyc < src_next[source]) return;
+    if (queued_pkts(source) >= src_depth[source] || src_rows[source].size() == 0) return;
+    if (src_random[source]) begin
+      k = below(src_rows[source].size());
+    end else begin
+      k = src_ptr[source] % src_rows[source].size();
+      src_ptr[source]++;
+    end
+    id = inject(source, src_rows[source][k], src_vcs[source][k], pick_len(src_lens[source]),
+                src_age[source]);
+    if (src_left[source] > 0) src_left[source]--;
+    src_next[source] = cyc + src_gap[source];
+  endfunction
+
+  function automatic int_flit_t phantom_flit();
+    int_flit_t f;
+    f = '0;
+    f.valid = 1'b1;
+    f.side.out_row = RowW'(below(NumRows));
+    f.side.out_col = ColW'((MyCol + 1 + below(NumCols - 1)) % NumCols);
+    f.side.out_vc = VcW'(below(NumVcs));
+    f.side.first = below(2);
+    f.side.last = below(2);
+    f.side.len = LenW'(1 + below(MaxPktFlits));
+    f.side.arrival = TimeW'(rnd());
+    for (int w = 0; w < FlitW / 32; w++) f.data[32*w+:32] = rnd();
+    phantom_sent++;
+    return f;
+  endfunction
+
+  function automatic int_flit_t driver_pick(int source);
+    int_flit_t f;
+    int        vc;
+    int        cur;
+    int        id;
+    int        v;
+    f = '0;
+    while (cred_pipe[source].size() != 0 && cred_pipe[source][0].due <= cyc) begin
+      drv_credit[source][cred_pipe[source][0].vc]++;
+      void'(cred_pipe[source].pop_front());
+    end
+    if (drv_idle_pct[source] != 0 && below(100) < drv_idle_pct[source]) return f;
+    vc  = -1;
+    cur = drv_cur[source];
+    if (cur >= 0 && drv_credit[source][cur] > 0 && drv_q[source][cur].size() != 0) begin
+      vc = cur;
+    end else begin
+      for (int k = 0; k < NumVcs; k++) begin
+        v = (drv_rr[source] + k) % NumVcs;
+        if (drv_hold[source] && drv_flit[source][v] == 0) continue;
+        if (drv_q[source][v].size() != 0 && drv_credit[source][v] > 0) begin
+          vc = v;
+          drv_rr[source] = (v + 1) % NumVcs;
+          break;
+        end
+      end
+    end
+    if (vc < 0) begin
+      if (phantom_pct != 0 && NumCols > 1 && below(100) < phantom_pct) f = phantom_flit();
+      return f;
+    end
+    id = drv_q[source][vc][0];
+    f  = model.row_flit(id, drv_flit[source][vc]);
+    drv_credit[source][vc]--;
+    drv_flit[source][vc]++;
+    if (drv_flit[source][vc] == model.pkts[id].len) begin
+      drv_flit[source][vc] = 0;
+      void'(drv_q[source][vc].pop_front());
+      drv_cur[source] = -1;
+    end else begin
+      drv_cur[source] = vc;
+    end
+    return f;
+  endfunction
+
+  // SINKS
+  function automatic void sink_reset(int out_row);
+    sink_q[out_row].delete();
+    for (int v = 0; v < NumVcs; v++) sink_ready[out_row][v] = 0;
+  endfunction
+
+  // A forced return also takes back up to its count of the credits the sink still owes.
+  function automatic void force_return(int out_row, int vc, int count);
+    int left;
+    force_valid[out_row] = 1'b1;
+    force_vc[out_row] = vc;
+    force_count[out_row] = count;
+    left = count;
+    while (left > 0 && sink_ready[out_row][vc] > 0) begin
+      sink_ready[out_row][vc]--;
+      left--;
+    end
+    for (int k = sink_q[out_row].size() - 1; k >= 0 && left > 0; k--) begin
+      if (sink_q[out_row][k].vc == vc) begin
+        sink_q[out_row].delete(k);
+        left--;
+      end
+    end
+  endfunction
+
+  function automatic link_credit_t sink_pick(int out_row);
+    link_credit_t c;
+    int           v;
+    int           n;
+    c = '0;
+    if (!link_up[out_row]) return c;
+    for (int k = sink_q[out_row].size() - 1; k >= 0; k--) begin
+      if (sink_q[out_row][k].due <= cyc) begin
+        sink_ready[out_row][sink_q[out_row][k].vc]++;
+        sink_q[out_row].delete(k);
+      end
+    end
+    if (force_valid[out_row]) begin
+      force_valid[out_row] = 1'b0;
+      c.valid = 1'b1;
+      c.vc = VcW'(force_vc[out_row]);
+      c.count = CreditCntW'(force_count[out_row]);
+      model.on_return(out_row, force_vc[out_row], force_count[out_row]);
+      return c;
+    end
+    if (sink_stuck[out_row] || cyc < sink_next[out_row]) return c;
+    for (int k = 0; k < NumVcs; k++) begin
+      v = (sink_rr[out_row] + k) % NumVcs;
+      if (sink_ready[out_row][v] > 0) begin
+        n = (sink_ready[out_row][v] < sink_max[out_row]) ? sink_ready[out_row][v] : sink_max[out_row];
+        sink_ready[out_row][v] -= n;
+        c.valid = 1'b1;
+        c.vc = VcW'(v);
+        c.count = CreditCntW'(n);
+        sink_rr[out_row] = (v + 1) % NumVcs;
+        sink_next[out_row] = cyc + sink_gap[out_row];
+        model.on_return(out_row, v, n);
+        break;
+      end
+    end
+    return c;
+  endfunction
+
+  // DRIVE
+  function automatic void drive_cycle();
+    int_flit_t f;
+    int        source;
+    for (int o = 0; o < NumRows; o++) begin
+      if (link_drv[o] != link_up[o]) begin
+        model.on_link(o, link_drv[o], int'(cfg_drv[o].ds_reserve), int'(cfg_drv[o].ds_shared));
+        if (!link_drv[o]) sink_reset(o);
+      end
+      link_up[o] = link_drv[o];
+      cfg[o] = cfg_drv[o];
+      cfg_drv[o].drain_clear = '0;
+    end
+    for (int i = 0; i < NumInputs; i++) source_step(i);
+    for (int r = 0; r < NumRows; r++) begin
+      row_bus[r] = '0;
+      for (int c = 0; c < NumCols; c++) begin
+        source = r * NumCols + c;
+        f = driver_pick(source);
+        row_bus[r][c] = f;
+        if (f.valid) model.on_row_flit(source, f);
+        if (f.valid && int'(f.side.out_col) == MyCol) last_activity = cyc;
+      end
+    end
+    for (int o = 0; o < NumRows; o++) tx_credit[o] = sink_pick(o);
+  endfunction
+
+  always @(posedge clk) begin
+    #1;
+    cyc = cyc + 1;
+    now = TimeW'(cyc);
+    if (model != null) model.cyc = cyc;
+    if (running && rst_n) begin
+      drive_cycle();
+    end else begin
+      for (int r = 0; r < NumRows; r++) row_bus[r] = '0;
+      for (int o = 0; o < NumRows; o++) begin
+        tx_credit[o] = '0;
+        link_up[o] = 1'b0;
+        cfg[o] = cfg_drv[o];
+      end
+    end
+  end
+
+  // MONITOR
+  function automatic void print_trace();
+    string line;
+    line = $sformatf("%0d:", cyc);
+    for (int r = 0; r < NumRows; r++) begin
+      for (int c = 0; c < NumCols; c++) begin
+        if (row_bus[r][c].valid && int'(row_bus[r][c].side.out_col) == MyCol)
+          line = {
+            line,
+            $sformatf(
+                " rb%0d.%0d[o%0d v%0d %0d/%0d]",
+                r,
+                c,
+                row_bus[r][c].side.out_row,
+                row_bus[r][c].side.out_vc,
+                tag_id(
+                    row_bus[r][c].data
+                ),
+                tag_index(
+                    row_bus[r][c].data
+                )
+            )
+          };
+        if (row_credit[r][c].valid)
+          line = {line, $sformatf(" rc%0d.%0d[v%0d]", r, c, row_credit[r][c].vc)};
+      end
+      for (int o = 0; o < NumRows; o++) begin
+        if (col_out[r][o].valid)
+          line = {
+            line,
+            $sformatf(
+                " col%0d>%0d[v%0d %0d/%0d]",
+                r,
+                o,
+                col_out[r][o].side.out_vc,
+                tag_id(
+                    col_out[r][o].data
+                ),
+                tag_index(
+                    col_out[r][o].data
+                )
+            )
+          };
+      end
+    end
+    for (int o = 0; o < NumRows; o++) begin
+      if (tx_flit[o].valid)
+        line = {
+          line,
+          $sformatf(
+              " tx%0d[v%0d %0d/%0d]",
+              o,
+              tx_flit[o].vc,
+              tag_id(
+                  tx_flit[o].data
+              ),
+              tag_index(
+                  tx_flit[o].data
+              )
+          )
+        };
+      if (tx_credit[o].valid)
+        line = {line, $sformatf(" cr%0d[v%0d n%0d]", o, tx_credit[o].vc, tx_credit[o].count)};
+      if (!link_up[o]) line = {line, $sformatf(" down%0d", o)};
+      if (drain[o] != 0) line = {line, $sformatf(" drain%0d=%h", o, drain[o])};
+      for (int n = 1; n < NumCauses; n++)
+      if (events[o].cause[n] != 0) line = {line, $sformatf(" ev%0d.%0d", o, n)};
+    end
+    $display("%s", line);
+  endfunction
+
+  function automatic void monitor_cycle();
+    int source;
+    model.cyc = cyc;
+    for (int r = 0; r < NumRows; r++) begin
+      for (int c = 0; c < MaxCols; c++) begin
+        if ($isunknown(row_credit[r][c].valid)) model.error("row credit valid unknown");
+        if (row_credit[r][c].valid) begin
+          if (c >= NumCols) begin
+            model.error($sformatf("switch %0d: row credit to column %0d outside the row", r, c));
+          end else begin
+            source = r * NumCols + c;
+            model.on_row_credit(source, int'(row_credit[r][c].vc));
+            cred_pipe[source].push_back(due_t
+'{due: cyc + RowCreditLag, vc: int'(row_credit[r][c].vc)});
+          end
+        end
+      end
+      for (int o = 0; o < MaxRows; o++) begin
+        if ($isunknown(col_out[r][o].valid)) model.error("column channel valid unknown");
+        if (col_out[r][o].valid) begin
+          if (o >= NumRows) model.error($sformatf("switch %0d: flit on column channel %0d", r, o));
+          else model.on_col_flit(r, o, col_out[r][o]);
+          last_activity = cyc;
+        end
+      end
+    end
+    for (int o = 0; o < NumRows; o++) begin
+      for (int r = 0; r < MaxRows; r++) begin
+        if ($isunknown(col_credit_out[o][r].valid)) model.error("column credit valid unknown");
+        if (col_credit_out[o][r].valid) begin
+          if (r >= NumRows) model.error($sformatf("output %0d: column credit to row %0d", o, r));
+          else model.on_col_credit(r, o, int'(col_credit_out[o][r].vc));
+        end
+      end
+      if ($isunknown(
+              tx_flit[o].valid
+          ) || $isunknown(
+              drain[o]
+          ) || $isunknown(
+              tx_session[o]
+          ) || $isunknown(
+              tx_busy[o]
+          ) || $isunknown(
+              events[o]
+          ) || $isunknown(
+              err[o].valid
+          ) || $isunknown(
+              credits_used[o]
+          ) || $isunknown(
+              col_occupancy[o]
+          ))
+        model.error($sformatf("output %0d: control output unknown", o));
+      if (tx_flit[o].valid) begin
+        last_activity = cyc;
+        last_tx[o] = cyc;
+        if (!link_up[o]) begin
+          model.error($sformatf("output %0d: tx flit while link_up is low", o));
+        end else begin
+          model.on_tx_flit(o, tx_flit[o]);
+          sink_q[o].push_back(due_t
+'{
+                                  due:
+                                  cyc
+                                  +
+                                  sink_delay_min[o]
+                                  +
+                                  below
+                                  (
+                                      sink_delay_max[o] - sink_delay_min[o] + 1
+                                  ),
+                                  vc: int'(tx_flit[o].vc)
+                              });
+        end
+      end
+      model.on_events(o, events[o], err[o]);
+      for (int v = 0; v < NumVcs; v++) begin
+        if (drain[o][v] && !drain_prev[o][v]) drain_rise[o][v] = cyc;
+        if (!drain[o][v] && drain_prev[o][v]) drain_fall[o][v] = cyc;
+      end
+      drain_prev[o] = drain[o];
+    end
+    if (trace) print_trace();
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && running && !test_done) begin
+      monitor_cycle();
+      if (model.errors != 0) finish_test();
+    end
+  end
+
+  // CYCLE WATCHDOG
+  always @(posedge clk) begin
+    if (running && !test_done && max_cycles != 0 && cyc >= max_cycles) begin
+      model.error($sformatf("cycle watchdog: test still running after %0d cycles", max_cycles));
+      finish_test();
+    end
+  end
+
+  // REPORT
+  final begin
+    if (!test_done)
+      $display(
+          "TEST FAILED %s: simulation stopped at cycle %0d before the test ended", test_name, cyc
+      );
+  end
+
+  function automatic void finish_test();
+    if (test_done) return;
+    test_done = 1'b1;
+    foreach (metrics[i]) $display("%s", metrics[i]);
+    if (model.errors == 0) begin
+      $display("tb_swout: %0d packets, %0d phantom flits, %0d cycles", model.pkts.size(),
+               phantom_sent, cyc);
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %s (%0d errors)", test_name, model.first_error, model.errors);
+      $fatal(1, "test failed");
+    end
+  endfunction
+
+  // TEST HELPERS
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic port_cfg_t default_cfg();
+    port_cfg_t c;
+    c = '0;
+    c.role = (Build == BuildClos) ? RoleDown : RoleLocal;
+    c.legal_vcs = '1;
+    c.dest_limit = '1;
+    c.ds_reserve = 8'(VcReserve);
+    c.ds_shared = OccW'(SharedSlots);
+    c.wdog_timeout = 16'h0400;
+    c.open_timeout = 16'h0100;
+    c.leak_timeout = 16'h1000;
+    return c;
+  endfunction
+
+  function automatic void clear_state();
+    for (int i = 0; i < NumInputs; i++) begin
+      src_on[i]   = 1'b0;
+      src_left[i] = 0;
+      src_rows[i].delete();
+      src_vcs[i].delete();
+      src_ptr[i] = 0;
+      src_random[i] = 1'b1;
+      src_lens[i] = '1;
+      src_depth[i] = 2;
+      src_gap[i] = 0;
+      src_next[i] = 0;
+      src_age[i] = 0;
+      drv_cur[i] = -1;
+      drv_rr[i] = 0;
+      drv_hold[i] = 1'b0;
+      drv_idle_pct[i] = 0;
+      cred_pipe[i].delete();
+      for (int v = 0; v < NumVcs; v++) begin
+        drv_q[i][v].delete();
+        drv_flit[i][v]   = 0;
+        drv_credit[i][v] = VcDepth;
+      end
+    end
+    for (int o = 0; o < NumRows; o++) begin
+      sink_reset(o);
+      link_drv[o] = 1'b0;
+      sink_stuck[o] = 1'b0;
+      sink_delay_min[o] = 2;
+      sink_delay_max[o] = 2;
+      sink_gap[o] = 0;
+      sink_max[o] = 15;
+      sink_next[o] = 0;
+      sink_rr[o] = 0;
+      force_valid[o] = 1'b0;
+      cfg_drv[o] = default_cfg();
+      drain_prev[o] = '0;
+      last_tx[o] = 0;
+      for (int v = 0; v < NumVcs; v++) begin
+        drain_rise[o][v] = -1;
+        drain_fall[o][v] = -1;
+      end
+    end
+    gcfg = '0;
+    for (int t = 0; t < NumTrafficClasses; t++) gcfg.clos_weight[t] = 8'd1;
+  endfunction
+
+  task automatic do_reset();
+    running = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(3);
+    running = 1'b1;
+  endtask
+
+  task automatic start_test();
+    clear_state();
+    do_reset();
+    wait_cycles(2);
+  endtask
+
+  task automatic links_up();
+    for (int o = 0; o < NumRows; o++) link_drv[o] = 1'b1;
+    wait_cycles(4);
+  endtask
+
+  function automatic void add_flow(int source, int out_row, int vc);
+    src_rows[source].push_back(out_row % NumRows);
+    src_vcs[source].push_back(vc);
+  endfunction
+
+  function automatic void set_source(int source, bit [MaxPktFlits:1] lens, int count, int depth,
+                                     int age = 0);
+    src_on[source] = 1'b1;
+    src_lens[source] = lens;
+    src_left[source] = count;
+    src_depth[source] = depth;
+    src_age[source] = age;
+    src_next[source] = cyc;
+  endfunction
+
+  function automatic void stop_sources();
+    for (int i = 0; i < NumInputs; i++) src_left[i] = 0;
+  endfunction
+
+  function automatic bit [MaxPktFlits:1] len_mask(int len);
+    bit [MaxPktFlits:1] m;
+    m = '0;
+    m[len] = 1'b1;
+    return m;
+  endfunction
+
+  function automatic void set_sink(int out_row, int delay_min, int delay_max, int gap,
+                                   int max_count);
+    sink_delay_min[out_row] = delay_min;
+    sink_delay_max[out_row] = delay_max;
+    sink_gap[out_row] = gap;
+    sink_max[out_row] = max_count;
+  endfunction
+
+  function automatic bit quiet();
+    for (int i = 0; i < NumInputs; i++) begin
+      if (src_on[i] && src_left[i] != 0) return 1'b0;
+      if (queued_pkts(i) != 0) return 1'b0;
+      for (int v = 0; v < NumVcs; v++) if (model.row_outstanding[i][v] != 0) return 1'b0;
+    end
+    for (int o = 0; o < NumRows; o++) begin
+      if (sink_q[o].size() != 0) return 1'b0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (sink_ready[o][v] != 0 || model.sink[o].outstanding[v] != 0) return 1'b0;
+        for (int r = 0; r < NumRows; r++) if (model.col_inflight[r][o][v] != 0) return 1'b0;
+      end
+    end
+    return cyc - last_activity >= 40;
+  endfunction
+
+  function automatic void describe_pending();
+    for (int i = 0; i < NumInputs; i++) begin
+      if (src_on[i] && src_left[i] != 0)
+        $display("  input %0d: source has %0d packets left", i, src_left[i]);
+      for (int v = 0; v < NumVcs; v++) begin
+        if (drv_q[i][v].size() != 0)
+          $display(
+              "  input %0d VC %0d: %0d packets queued, head %0d at flit %0d, %0d credits",
+              i,
+              v,
+              drv_q[i][v].size(),
+              drv_q[i][v][0],
+              drv_flit[i][v],
+              drv_credit[i][v]
+          );
+        if (model.row_outstanding[i][v] != 0)
+          $display(
+              "  input %0d VC %0d: %0d flits in the row buffer", i, v, model.row_outstanding[i][v]
+          );
+      end
+    end
+    for (int o = 0; o < NumRows; o++) begin
+      $display("  output %0d: link %0d stuck %0d drain %b busy %0d occupancy %0d credits used %0d",
+               o, link_up[o], sink_stuck[o], drain[o], tx_busy[o], col_occupancy[o],
+               credits_used[o]);
+      for (int v = 0; v < NumVcs; v++) begin
+        if (sink_ready[o][v] != 0 || model.sink[o].outstanding[v] != 0 || model.tx_open[o][v] >= 0)
+          $display(
+              "  output %0d VC %0d: sink ready %0d outstanding %0d open packet %0d",
+              o,
+              v,
+              sink_ready[o][v],
+              model.sink[o].outstanding[v],
+              model.tx_open[o][v]
+          );
+        for (int r = 0; r < NumRows; r++) begin
+          if (model.col_inflight[r][o][v] != 0)
+            $display(
+                "  column buffer %0d at output %0d VC %0d: %0d flits, open packet %0d",
+                r,
+                o,
+                v,
+                model.col_inflight[r][o][v],
+                model.col_open[r][o][v]
+            );
+        end
+      end
+    end
+  endfunction
+
+  task automatic wait_quiet(int limit, string where);
+    longint start;
+    start = cyc;
+    while (!quiet()) begin
+      @(posedge clk);
+      if (cyc - start > limit) begin
+        model.error($sformatf("%s: traffic did not drain within %0d cycles", where, limit));
+        describe_pending();
+        finish_test();
+      end
+    end
+  endtask
+
+  task automatic wait_delivered(int id, int limit, string where);
+    longint start;
+    start = cyc;
+    while (model.pkts[id].tail_cycle < 0) begin
+      @(posedge clk);
+      if (cyc - start > limit) begin
+        model.error($sformatf("%s: packet %0d not delivered within %0d cycles", where, id, limit));
+        finish_test();
+      end
+    end
+  endtask
+
+  task automatic final_checks(string where);
+    wait_cycles(8);
+    model.final_check();
+    for (int o = 0; o < NumRows; o++) begin
+      if (col_occupancy[o] != 0)
+        model.error(
+            $sformatf(
+            "%s: output %0d reports %0d flits in its column buffers", where, o, col_occupancy[o]));
+      if (link_up[o] && credits_used[o] != 0)
+        model.error(
+            $sformatf(
+            "%s: output %0d reports %0d downstream credits in use", where, o, credits_used[o]));
+      if (tx_busy[o]) model.error($sformatf("%s: output %0d still discarding", where, o));
+      if (drain[o] != 0)
+        model.error($sformatf("%s: output %0d still in drain on VCs %b", where, o, drain[o]));
+    end
+  endtask
+
+  function automatic int stream_delivered(int source, int out_row, int vc);
+    int key;
+    int total;
+    key   = model.stream_key(source, out_row, vc);
+    total = 0;
+    for (int k = 0; k < model.streams[key].size(); k++)
+    if (model.pkts[model.streams[key][k]].tail_cycle >= 0) total++;
+    return total;
+  endfunction
+
+  function automatic real ratio(longint a, longint b);
+    return (b == 0) ? 0.0 : real'(a) / real'(b);
+  endfunction
+
+  // LINE RATE
+  // One VC streams back-to-back packets of one length into one output. Every cycle from the
+  // first header to the last tail must carry a flit, on the column channel and on the link.
+  task automatic test_line_rate(int len);
+    int     source;
+    int     out_row;
+    int     key;
+    int     packets;
+    int     first_id;
+    int     last_id;
+    longint tx_span;
+    longint col_span;
+    longint latency;
+    start_test();
+    links_up();
+    source  = input_at(1, 2);
+    out_row = 2 % NumRows;
+    packets = (len == 1) ? 400 : 150;
+    add_flow(source, out_row, 3);
+    set_source(source, len_mask(len), packets, 4);
+    set_sink(out_row, 3, 3, 0, 15);
+    wait_quiet(20000, "line rate");
+    final_checks("line rate");
+    key = model.stream_key(source, out_row, 3);
+    first_id = model.streams[key][0];
+    last_id = model.streams[key][packets-1];
+    tx_span = model.pkts[last_id].tail_cycle - model.pkts[first_id].tx_cycle + 1;
+    col_span = model.pkts[last_id].col_tail_cycle - model.pkts[first_id].col_cycle + 1;
+    latency = model.pkts[first_id].tx_cycle - model.pkts[first_id].row_cycle;
+    metrics.push_back($sformatf(
+                      "METRIC line_rate_%0d flits=%0d tx_cycles=%0d col_cycles=%0d rate=%0.3f zero_load_row_to_tx=%0d row_to_col=%0d",
+                      len,
+                      packets * len,
+                      tx_span,
+                      col_span,
+                      ratio(
+                          packets * len, tx_span
+                      ),
+                      latency,
+                      model.pkts[first_id].col_cycle - model.pkts[first_id].row_cycle
+                      ));
+    if (col_span != packets * len)
+      model.error($sformatf("column channel took %0d cycles for %0d flits", col_span, packets * len
+                  ));
+    if (tx_span != packets * len)
+      model.error($sformatf("link took %0d cycles for %0d flits", tx_span, packets * len));
+    if (latency > ZeroLoadBudget)
+      model.error($sformatf(
+                  "zero-load row bus to tx took %0d cycles, budget %0d", latency, ZeroLoadBudget));
+  endtask
+
+  // TWO FLOWS AND A COMPETITOR
+  // Input A alternates packets to output rows 0 and 1, input B of the same row sends to row 0
+  // on the same VC. The contested output must stay busy.
+  task automatic test_two_flows();
+    int     a;
+    int     b;
+    int     row_b;
+    longint start_flits;
+    longint start_other;
+    longint window;
+    int     whole;
+    int     contiguous;
+    real    busy;
+    start_test();
+    links_up();
+    a = input_at(1, 0);
+    b = input_at(1, 1);
+    row_b = 1 % NumRows;
+    add_flow(a, 0, 0);
+    add_flow(a, row_b, 1);
+    src_random[a] = 1'b0;
+    set_source(a, len_mask(9), 160, 4);
+    add_flow(b, 0, 0);
+    set_source(b, len_mask(9), 80, 4);
+    window = 600;
+    wait_cycles(200);
+    start_flits = model.tx_flits[0];
+    start_other = model.tx_flits[row_b];
+    wait_cycles(int'(window));
+    busy = ratio(model.tx_flits[0] - start_flits, window);
+    metrics.push_back($sformatf(
+                      "METRIC two_flows contested_busy=%0.3f other_rate=%0.3f",
+                      busy,
+                      ratio(
+                          model.tx_flits[row_b] - start_other, window
+                      )
+                      ));
+    wait_quiet(20000, "two flows");
+    final_checks("two flows");
+    whole = 0;
+    contiguous = 0;
+    for (int k = 0; k < model.pkts.size(); k++) begin
+      if (model.pkts[k].source == a && model.pkts[k].out_row == 0) begin
+        whole++;
+        if (model.pkts[k].col_tail_cycle - model.pkts[k].col_cycle == model.pkts[k].len - 1)
+          contiguous++;
+      end
+    end
+    metrics.push_back($sformatf("METRIC two_flows a_contiguous=%0d/%0d", contiguous, whole));
+    if (busy < 0.90)
+      model.error($sformatf("contested output busy %0.3f of the window, below 0.90", busy));
+  endtask
+
+  // SHARED CREDITS
+  // Three VCs from three rows share a small pool while the neighbor returns credits in bursts.
+  task automatic test_shared_credit();
+    int out_row;
+    int a;
+    int b;
+    int c;
+    start_test();
+    out_row = 1 % NumRows;
+    cfg_drv[out_row].ds_reserve = 8'd2;
+    cfg_drv[out_row].ds_shared = OccW'(9);
+    links_up();
+    a = input_at(0, 0);
+    b = input_at(2, 1);
+    c = input_at(3, 2);
+    add_flow(a, out_row, 2);
+    add_flow(b, out_row, 5);
+    add_flow(c, out_row, 7);
+    set_source(a, 9'b100010001, 100, 3);
+    set_source(b, 9'b100010001, 100, 3);
+    set_source(c, 9'b111111111, 100, 3);
+    set_sink(out_row, 20, 20, 10, 15);
+    wait_quiet(40000, "shared credits");
+    final_checks("shared credits");
+    metrics.push_back($sformatf(
+                      "METRIC shared_credit peak_shared=%0d of %0d flits=%0d",
+                      model.sink[out_row].peak_shared,
+                      9,
+                      model.tx_flits[out_row]
+                      ));
+  endtask
+
+  // SLOW CREDITS
+  // Every other row sends 1-flit packets and one row sends 9-flit packets to one VC of an output
+  // whose neighbor returns one credit every third cycle.
+  task automatic test_slow_credit();
+    int     out_row;
+    int     big;
+    int     key;
+    int     id;
+    int     bound;
+    longint head;
+    longint wait_max;
+    longint start;
+    start_test();
+    out_row = NumRows - 1;
+    cfg_drv[out_row].ds_reserve = 8'd9;
+    cfg_drv[out_row].ds_shared = '0;
+    links_up();
+    for (int r = 0; r < NumRows - 1; r++) begin
+      add_flow(input_at(r, 0), out_row, 4);
+      set_source(input_at(r, 0), len_mask(1), -1, 2);
+    end
+    big = input_at(NumRows - 1, 1);
+    add_flow(big, out_row, 4);
+    set_source(big, len_mask(9), 25, 2);
+    set_sink(out_row, 6, 6, 3, 1);
+    bound = NumRows * (MaxPktFlits * 3 + 6 + 16);
+    start = cyc;
+    while (stream_delivered(
+        big, out_row, 4
+    ) < 25) begin
+      wait_cycles(16);
+      if (cyc - start > 25 * bound + 2000) begin
+        model.error($sformatf(
+                    "9-flit packets starved: %0d of 25 delivered", stream_delivered(big, out_row, 4)
+                    ));
+        finish_test();
+      end
+    end
+    stop_sources();
+    wait_quiet(20000, "slow credits");
+    final_checks("slow credits");
+    key = model.stream_key(big, out_row, 4);
+    wait_max = 0;
+    for (int k = 0; k < model.streams[key].size(); k++) begin
+      id   = model.streams[key][k];
+      head = model.pkts[id].col_cycle;
+      if (k > 0 && model.pkts[model.streams[key][k-1]].tail_cycle > head)
+        head = model.pkts[model.streams[key][k-1]].tail_cycle;
+      if (model.pkts[id].tx_cycle - head > wait_max) wait_max = model.pkts[id].tx_cycle - head;
+    end
+    metrics.push_back($sformatf(
+                      "METRIC slow_credit long_packet_wait_max=%0d bound=%0d", wait_max, bound));
+    if (wait_max > bound)
+      model.error($sformatf(
+                  "9-flit packet waited %0d cycles at the head, bound %0d", wait_max, bound));
+  endtask
+
+  // GRANT BOUND
+  // One row buffer streams VC 2 to output row 0 while its VC 6 sends single packets to an idle
+  // row. The stream is then backdated by several amounts, so that age alone would never pick
+  // the probe, and at last other row buffers of the switch also stream old packets to the
+  // probe's row on other VCs. A line-rate stream leaves its row-buffer VC empty whenever the
+  // input sends something else, so output row 0 is stalled briefly before each probe to build
+  // a backlog, and the probe follows the restart at a swept offset.
+  task automatic test_grant_bound();
+    int     x;
+    int     probe_row;
+    int     id;
+    int     competitor;
+    int     stream_age [5];
+    int     rival_age  [5];
+    longint wait_now;
+    longint wait_max   [5];
+    string  line;
+    start_test();
+    cfg_drv[0].ds_reserve = 8'd9;
+    cfg_drv[0].ds_shared  = '0;
+    links_up();
+    x = input_at(1, 1);
+    probe_row = 2 % NumRows;
+    stream_age = '{0, 60, 300, 600, 60};
+    rival_age = '{0, 0, 0, 0, 120};
+    add_flow(x, 0, 2);
+    set_source(x, len_mask(9), -1, 3);
+    for (int phase = 0; phase < 5; phase++) begin
+      wait_max[phase] = 0;
+      src_age[x] = stream_age[phase];
+      if (phase == 4) begin
+        for (int c = 0; c < NumCols; c++) begin
+          competitor = input_at(1, c);
+          if (competitor == x) continue;
+          add_flow(competitor, probe_row, 3 + c % 3);
+          set_source(competitor, 9'b111111111, -1, 3, rival_age[phase]);
+        end
+      end
+      wait_cycles(100);
+      for (int n = 0; n < 16; n++) begin
+        wait_cycles(40 + below(40));
+        sink_stuck[0] = 1'b1;
+        wait_cycles(40);
+        sink_stuck[0] = 1'b0;
+        wait_cycles(n % 8);
+        id = inject(x, probe_row, 6, 1 + below(MaxPktFlits), 0);
+        wait_delivered(id, 5000, "grant bound");
+        wait_now = model.pkts[id].col_cycle - model.pkts[id].row_cycle - 3;
+        if (wait_now > wait_max[phase]) wait_max[phase] = wait_now;
+        if (wait_now > GrantBound)
+          model.error($sformatf(
+                      "phase %0d: probe packet %0d waited %0d cycles for its grant, bound %0d",
+                      phase,
+                      id,
+                      wait_now,
+                      GrantBound
+                      ));
+      end
+    end
+    stop_sources();
+    wait_quiet(20000, "grant bound");
+    final_checks("grant bound");
+    line = $sformatf("METRIC grant_bound bound=%0d", GrantBound);
+    for (int phase = 0; phase < 5; phase++)
+      line = {
+        line,
+        $sformatf(" wait_max[age%0d/%0d]=%0d", stream_age[phase], rival_age[phase], wait_max[phase])
+      };
+    metrics.push_back(line);
+  endtask
+
+  // CONVERGENCE
+  // Every input sends to one VC of one output. Each must get a fair share, and no packet may
+  // wait longer than two rounds of maximum packets from every input plus the subswitch bound.
+  task automatic test_converge();
+    longint start_count [NumInputs];
+    longint end_count   [NumInputs];
+    longint window;
+    longint start_flits;
+    longint total;
+    longint wait_max;
+    longint head;
+    longint wait_now;
+    longint t0;
+    longint t1;
+    int     bound;
+    real    fair;
+    real    busy;
+    real    low;
+    real    high;
+    start_test();
+    links_up();
+    for (int i = 0; i < NumInputs; i++) begin
+      add_flow(i, 0, 0);
+      set_source(i, 9'b111111111, -1, 2);
+    end
+    set_sink(0, 4, 4, 0, 15);
+    window = 5000;
+    wait_cycles(1000);
+    t0 = cyc;
+    start_flits = model.tx_flits[0];
+    for (int i = 0; i < NumInputs; i++) start_count[i] = stream_delivered(i, 0, 0);
+    wait_cycles(int'(window));
+    t1   = cyc;
+    busy = ratio(model.tx_flits[0] - start_flits, window);
+    for (int i = 0; i < NumInputs; i++) end_count[i] = stream_delivered(i, 0, 0);
+    stop_sources();
+    wait_quiet(40000, "converge");
+    final_checks("converge");
+    total = 0;
+    for (int i = 0; i < NumInputs; i++) total += end_count[i] - start_count[i];
+    fair = real'(total) / real'(NumInputs);
+    low  = 1.0e9;
+    high = 0.0;
+    for (int i = 0; i < NumInputs; i++) begin
+      if (real'(end_count[i] - start_count[i]) < low) low = real'(end_count[i] - start_count[i]);
+      if (real'(end_count[i] - start_count[i]) > high) high = real'(end_count[i] - start_count[i]);
+    end
+    bound = 2 * NumInputs * MaxPktFlits + GrantBound;
+    wait_max = 0;
+    for (int k = 0; k < model.pkts.size(); k++) begin
+      if (model.pkts[k].row_cycle < t0 || model.pkts[k].row_cycle > t1) continue;
+      head = model.pkts[k].row_cycle;
+      if (model.pkts[k].row_prev >= 0 && model.pkts[model.pkts[k].row_prev].col_tail_cycle > head)
+        head = model.pkts[model.pkts[k].row_prev].col_tail_cycle;
+      wait_now = model.pkts[k].tx_cycle - head;
+      if (wait_now > wait_max) wait_max = wait_now;
+    end
+    metrics.push_back($sformatf(
+                      "METRIC converge busy=%0.3f packets=%0d share_min=%0.2f share_max=%0.2f wait_max=%0d bound=%0d",
+                      busy,
+                      total,
+                      low / fair,
+                      high / fair,
+                      wait_max,
+                      bound
+                      ));
+    if (low < 0.5 * fair || high > 1.5 * fair)
+      model.error($sformatf(
+                  "unfair shares: %0.1f to %0.1f packets against a fair %0.1f", low, high, fair));
+    if (wait_max > bound)
+      model.error($sformatf(
+                  "a packet waited %0d cycles from the row-buffer head, bound %0d", wait_max, bound
+                  ));
+    if (busy < 0.95) model.error($sformatf("converged output busy %0.3f, below 0.95", busy));
+  endtask
+
+  // EXCESS CREDIT
+  task automatic test_excess_credit();
+    int out_row;
+    int a;
+    int id;
+    int ids[3];
+    start_test();
+    out_row = 1 % NumRows;
+    cfg_drv[out_row].ds_reserve = 8'd9;
+    cfg_drv[out_row].ds_shared = '0;
+    cfg_drv[out_row].wdog_timeout = '0;
+    links_up();
+    a = input_at(0, 0);
+    wait_cycles(20);
+
+    // Nothing outstanding anywhere
+    force_return(out_row, 3, 5);
+    wait_cycles(10);
+    if (model.count_of(out_row, CauseExcessCredit) != 1)
+      model.error(
+          $sformatf(
+          "return on an idle VC counted %0d times", model.count_of(out_row, CauseExcessCredit)));
+    force_return(out_row, 3, 0);
+    wait_cycles(10);
+    if (model.count_of(out_row, CauseExcessCredit) != 1)
+      model.error("a zero-count return was counted as excess");
+
+    // Beyond what is outstanding
+    sink_stuck[out_row] = 1'b1;
+    id = inject(a, out_row, 3, 4, 0);
+    wait_delivered(id, 200, "excess credit");
+    wait_cycles(10);
+    force_return(out_row, 3, 6);
+    wait_cycles(10);
+    if (model.count_of(out_row, CauseExcessCredit) != 2)
+      model.error("a return beyond the outstanding count was not counted");
+
+    // The clipped credits must not be usable
+    for (int k = 0; k < 3; k++) ids[k] = inject(a, out_row, 3, 5, 0);
+    wait_cycles(100);
+    force_return(out_row, 6, 1);
+    wait_cycles(200);
+    if (model.pkts[ids[0]].tail_cycle < 0 || model.pkts[ids[1]].tx_cycle >= 0)
+      model.error("excess credits changed how many packets fit");
+    if (credits_used[out_row] != 5)
+      model.error($sformatf("%0d downstream credits in use, 5 expected", credits_used[out_row]));
+    if (model.count_of(out_row, CauseExcessCredit) != 3)
+      model.error("a return on an idle VC beside a busy one was not counted");
+    sink_stuck[out_row] = 1'b0;
+    wait_quiet(5000, "excess credit");
+    final_checks("excess credit");
+    if (model.err_records[out_row][CauseExcessCredit] != 3)
+      model.error($sformatf(
+                  "%0d excess credit records logged, 3 expected",
+                  model.err_records[out_row][CauseExcessCredit]
+                  ));
+    metrics.push_back($sformatf(
+                      "METRIC excess_credit counted=%0d logged=%0d",
+                      model.count_of(
+                          out_row, CauseExcessCredit
+                      ),
+                      model.err_records[out_row][CauseExcessCredit]
+                      ));
+  endtask
+
+  // LINK DOWN AT TX
+  task automatic test_tx_link_down();
+    int     out_row;
+    int     a;
+    int     b;
+    int     c;
+    longint start;
+    start_test();
+    out_row = 1 % NumRows;
+    links_up();
+    a = input_at(0, 0);
+    b = input_at(1, 2);
+    c = input_at(2, 1);
+    add_flow(a, out_row, 1);
+    set_source(a, len_mask(9), -1, 3);
+    add_flow(b, out_row, 4);
+    set_source(b, 9'b111110000, -1, 3);
+    add_flow(c, 2, 1);
+    set_source(c, 9'b111111111, -1, 3);
+    for (int k = 0; k < 5; k++) begin
+      wait_cycles(150 + below(100));
+      start = cyc;
+      if (k == 0 || k == 1) begin
+        while (!(model.tx_open[out_row][k == 0 ? 1 : 4] >= 0 &&
+                 model.tx_next[out_row][k == 0 ? 1 : 4] >= (k == 0 ? 4 : 2))) begin
+          @(posedge clk);
+          if (cyc - start > 3000) begin
+            model.error("no packet in flight to cut");
+            finish_test();
+          end
+        end
+      end
+      link_drv[out_row] = 1'b0;
+      wait_cycles(5);
+      if (tx_session[out_row]) model.error("tx session still up 4 cycles after link-down");
+      wait_cycles(30 + below(60));
+      link_drv[out_row] = 1'b1;
+      wait_cycles(5);
+      if (!tx_session[out_row]) model.error("tx session not up 4 cycles after link-up");
+    end
+    wait_cycles(300);
+    stop_sources();
+    wait_quiet(20000, "tx link down");
+    final_checks("tx link down");
+    metrics.push_back($sformatf(
+                      "METRIC tx_link_down cut=%0d counted=%0d flits=%0d",
+                      model.partial[out_row],
+                      model.count_of(
+                          out_row, CauseTxLinkDown
+                      ),
+                      model.tx_flits[out_row]
+                      ));
+    if (model.partial[out_row] < 2) model.error("fewer than two packets were cut by link-down");
+  endtask
+
+  // STUCK OUTPUT
+  // The neighbor stops returning credits. Each VC must enter drain within the timeout plus 64
+  // cycles of its last credit. The neighbor comes back while 9-flit packets are being drained.
+  task automatic test_stuck_output();
+    int     out_row;
+    int     a;
+    int     b;
+    int     c;
+    int     timeout;
+    longint stop_at;
+    longint resume_at;
+    longint last_credit;
+    longint mark;
+    longint start;
+    longint drains_before;
+    start_test();
+    out_row = NumRows - 1;
+    timeout = 300;
+    cfg_drv[out_row].wdog_timeout = 16'(timeout);
+    model.allow_missing[out_row] = 1'b1;
+    links_up();
+    a = input_at(0, 1);
+    b = input_at(1, 2);
+    c = input_at(2, 0);
+    add_flow(a, out_row, 5);
+    set_source(a, len_mask(9), -1, 3);
+    add_flow(b, out_row, 1);
+    set_source(b, 9'b111111111, -1, 3);
+    add_flow(c, 0, 5);
+    set_source(c, 9'b111111111, -1, 3);
+    wait_cycles(500);
+    if (model.count_of(out_row, CauseDrain) != 0) model.error("drain while credits flow");
+
+    // Neighbor stops
+    sink_stuck[out_row] = 1'b1;
+    stop_at = cyc;
+    start = cyc;
+    while (!(drain[out_row][5] && drain[out_row][1])) begin
+      @(posedge clk);
+      if (cyc - start > 4 * timeout + 2000) begin
+        model.error(
+            $sformatf(
+            "no drain %0d cycles after the neighbor stopped (drain %b)", cyc - start, drain[out_row]
+            ));
+        finish_test();
+      end
+    end
+    last_credit = 0;
+    for (int v = 1; v < NumVcs; v += 4) begin
+      if (model.sink[out_row].last_return[v] > last_credit)
+        last_credit = model.sink[out_row].last_return[v];
+      if (drain_rise[out_row][v] > model.sink[out_row].last_return[v] + timeout + 64)
+        model.error($sformatf(
+                    "VC %0d entered drain %0d cycles after its last credit, limit %0d",
+                    v,
+                    drain_rise[out_row][v] - model.sink[out_row].last_return[v],
+                    timeout + 64
+                    ));
+    end
+    wait_cycles(80);
+    if (model.first_drain_event[out_row] < 0 ||
+        model.first_drain_event[out_row] > last_credit + timeout + 64)
+      model.error($sformatf(
+                  "first discard at %0d, last credit at %0d, limit timeout + 64",
+                  model.first_drain_event[out_row],
+                  last_credit
+                  ));
+    metrics.push_back($sformatf(
+                      "METRIC stuck_output first_discard_after_last_credit=%0d limit=%0d drain_vc1=%0d drain_vc5=%0d",
+                      model.first_drain_event[out_row] - last_credit,
+                      timeout + 64,
+                      drain_rise[out_row][1] - model.sink[out_row].last_return[1],
+                      drain_rise[out_row][5] - model.sink[out_row].last_return[5]
+                      ));
+
+    // Neighbor resumes just after a discard starts
+    wait_cycles(200);
+    mark  = model.last_drain_event[out_row];
+    start = cyc;
+    while (model.last_drain_event[out_row] == mark) begin
+      @(posedge clk);
+      if (cyc - start > 2000) begin
+        model.error("drain made no progress");
+        finish_test();
+      end
+    end
+    wait_cycles(3);
+    drains_before = model.count_of(out_row, CauseDrain);
+    sink_stuck[out_row] = 1'b0;
+    resume_at = cyc;
+    start = cyc;
+    while (drain[out_row] != 0) begin
+      @(posedge clk);
+      if (cyc - start > 200) begin
+        model.error($sformatf("drain did not end after credits returned (drain %b)", drain[out_row]
+                    ));
+        finish_test();
+      end
+    end
+    if (cyc > resume_at + 64)
+      model.error($sformatf("drain ended %0d cycles after credits returned", cyc - resume_at));
+    wait_cycles(800);
+    if (model.last_drain_event[out_row] > resume_at + 64)
+      model.error("packets discarded after the neighbor resumed");
+    stop_sources();
+    wait_quiet(20000, "stuck output");
+    final_checks("stuck output");
+    metrics.push_back($sformatf(
+                      "METRIC stuck_output discarded=%0d before_resume=%0d delivered_after_resume_ok=1",
+                      model.count_of(
+                          out_row, CauseDrain
+                      ),
+                      drains_before
+                      ));
+    if (model.missing[out_row] == 0) model.error("stuck output discarded nothing");
+  endtask
+
+  // LONG LINK-DOWN
+  // The link stays down past the watchdog timeout. After link-up, traffic must flow again with
+  // no software action.
+  task automatic test_link_down_long();
+    int     out_row;
+    int     a;
+    int     b;
+    int     c;
+    int     timeout;
+    longint down_at;
+    longint up_at;
+    longint start;
+    longint flits_up;
+    start_test();
+    out_row = 2 % NumRows;
+    timeout = 150;
+    cfg_drv[out_row].wdog_timeout = 16'(timeout);
+    model.allow_missing[out_row] = 1'b1;
+    links_up();
+    a = input_at(1, 0);
+    b = input_at(3, 2);
+    c = input_at(0, 1);
+    add_flow(a, out_row, 0);
+    set_source(a, 9'b111111111, -1, 3);
+    add_flow(b, out_row, 6);
+    set_source(b, len_mask(9), -1, 3);
+    add_flow(c, out_row + 1, 0);
+    set_source(c, 9'b111111111, -1, 3);
+    wait_cycles(400);
+
+    // The link goes down with the output idle, because a cut packet is the subject of another test
+    drv_hold[a] = 1'b1;
+    drv_hold[b] = 1'b1;
+    start = cyc;
+    while (!(model.tx_open[out_row][0] < 0 && model.tx_open[out_row][6] < 0 &&
+             cyc - last_tx[out_row] > 8)) begin
+      @(posedge clk);
+      if (cyc - start > 2000) begin
+        model.error("output did not go idle");
+        finish_test();
+      end
+    end
+    link_drv[out_row] = 1'b0;
+    down_at = cyc;
+    wait_cycles(2);
+    drv_hold[a] = 1'b0;
+    drv_hold[b] = 1'b0;
+    wait_cycles(800);
+    for (int v = 0; v < NumVcs; v += 6) begin
+      if (drain_rise[out_row][v] < down_at || drain_rise[out_row][v] > down_at + timeout + 64)
+        model.error($sformatf(
+                    "VC %0d drain began at %0d, link down at %0d, limit timeout + 64",
+                    v,
+                    drain_rise[out_row][v],
+                    down_at
+                    ));
+    end
+    link_drv[out_row] = 1'b1;
+    up_at = cyc;
+    flits_up = model.tx_flits[out_row];
+    start = cyc;
+    while (drain[out_row] != 0) begin
+      @(posedge clk);
+      if (cyc - start > 200) begin
+        model.error($sformatf("drain still set %0d cycles after link-up", cyc - start));
+        finish_test();
+      end
+    end
+    if (cyc > up_at + 64)
+      model.error($sformatf("drain ended %0d cycles after link-up", cyc - up_at));
+    wait_cycles(1000);
+    if (model.last_drain_event[out_row] > up_at + 64)
+      model.error("packets discarded after link-up");
+    if (model.tx_flits[out_row] - flits_up < 500)
+      model.error(
+          $sformatf(
+          "only %0d flits sent in 1000 cycles after link-up", model.tx_flits[out_row] - flits_up));
+    metrics.push_back($sformatf(
+                      "METRIC link_down_long discarded=%0d drain_end_after_up=%0d flits_after_up=%0d",
+                      model.count_of(
+                          out_row, CauseDrain
+                      ),
+                      start - up_at,
+                      model.tx_flits[out_row] - flits_up
+                      ));
+    stop_sources();
+    wait_quiet(20000, "long link down");
+    final_checks("long link down");
+  endtask
+
+  // CREDIT STARVATION ACROSS VCS
+  // One VC sends 9-flit packets and three others 1-flit packets into an output with a reserve
+  // of one and a small shared pool. The neighbor is healthy but slow, so no packet may wait
+  // as long as the watchdog timeout and nothing may be discarded.
+  task automatic test_credit_starve();
+    int     out_row;
+    int     big;
+    int     key;
+    int     id;
+    int     timeout;
+    longint head;
+    longint wait_max;
+    longint start;
+    start_test();
+    out_row = 0;
+    timeout = 1024;
+    cfg_drv[out_row].ds_reserve = 8'd1;
+    cfg_drv[out_row].ds_shared = OccW'(9);
+    cfg_drv[out_row].wdog_timeout = 16'(timeout);
+    links_up();
+    big = input_at(0, 0);
+    add_flow(big, out_row, 0);
+    set_source(big, len_mask(9), 25, 2);
+    for (int k = 1; k < 4; k++) begin
+      add_flow(input_at(k, 1), out_row, k);
+      set_source(input_at(k, 1), len_mask(1), -1, 2);
+    end
+    set_sink(out_row, 6, 6, 3, 1);
+    start = cyc;
+    while (src_left[big] != 0 || queued_pkts(
+        big
+    ) != 0 || model.row_outstanding[big][0] != 0) begin
+      wait_cycles(16);
+      if (cyc - start > 60000) begin
+        model.error($sformatf(
+                    "9-flit packets starved: %0d of 25 delivered", stream_delivered(big, out_row, 0)
+                    ));
+        finish_test();
+      end
+    end
+    wait_cycles(500);
+    stop_sources();
+    wait_quiet(20000, "credit starvation");
+    key = model.stream_key(big, out_row, 0);
+    wait_max = 0;
+    for (int k = 0; k < model.streams[key].size(); k++) begin
+      id = model.streams[key][k];
+      if (model.pkts[id].tx_cycle < 0) continue;
+      head = model.pkts[id].col_cycle;
+      if (k > 0 && model.pkts[model.streams[key][k-1]].tail_cycle > head)
+        head = model.pkts[model.streams[key][k-1]].tail_cycle;
+      if (model.pkts[id].tx_cycle - head > wait_max) wait_max = model.pkts[id].tx_cycle - head;
+    end
+    metrics.push_back($sformatf(
+                      "METRIC credit_starve long_packets_delivered=%0d/25 wait_max=%0d timeout=%0d drained=%0d",
+                      stream_delivered(
+                          big, out_row, 0
+                      ),
+                      wait_max,
+                      timeout,
+                      model.count_of(
+                          out_row, CauseDrain
+                      )
+                      ));
+    if (wait_max >= timeout)
+      model.error($sformatf(
+                  "9-flit packet waited %0d cycles for credits, timeout %0d", wait_max, timeout));
+    final_checks("credit starvation");
+  endtask
+
+  // DRAIN OF A VC WITH NOTHING OUTSTANDING
+  // VC 4 holds the shared pool when the neighbor stops. A VC 6 packet then waits with nothing
+  // outstanding on its own VC, and both VCs drain. After the neighbor resumes, both must carry
+  // traffic again with no software action, although no credit can ever come back on VC 6.
+  task automatic test_drain_idle_vc();
+    int     out_row;
+    int     a;
+    int     b;
+    int     timeout;
+    int     ids       [$];
+    longint resume_at;
+    longint start;
+    start_test();
+    out_row = 2 % NumRows;
+    timeout = 200;
+    cfg_drv[out_row].ds_reserve = 8'd1;
+    cfg_drv[out_row].ds_shared = OccW'(9);
+    cfg_drv[out_row].wdog_timeout = 16'(timeout);
+    model.allow_missing[out_row] = 1'b1;
+    links_up();
+    a = input_at(1, 0);
+    b = input_at(2, 1);
+    add_flow(a, out_row, 4);
+    set_source(a, len_mask(9), -1, 3);
+    wait_cycles(300);
+    sink_stuck[out_row] = 1'b1;
+    wait_cycles(50);
+    add_flow(b, out_row, 6);
+    set_source(b, len_mask(9), -1, 2);
+    start = cyc;
+    while (!(drain[out_row][4] && drain[out_row][6])) begin
+      @(posedge clk);
+      if (cyc - start > 4 * timeout + 1000) begin
+        model.error($sformatf("drain not entered on VCs 4 and 6 (drain %b)", drain[out_row]));
+        finish_test();
+      end
+    end
+    wait_cycles(100);
+    sink_stuck[out_row] = 1'b0;
+    resume_at = cyc;
+    wait_cycles(200);
+    stop_sources();
+    for (int k = 0; k < 4; k++) ids.push_back(inject(b, out_row, 6, 1 + below(9), 0));
+    for (int k = 0; k < 4; k++) ids.push_back(inject(a, out_row, 4, 1 + below(9), 0));
+    wait_cycles(500);
+    metrics.push_back($sformatf(
+                      "METRIC drain_idle_vc drain_after_resume=%b discarded=%0d",
+                      drain[out_row],
+                      model.count_of(
+                          out_row, CauseDrain
+                      )
+                      ));
+    if (drain[out_row][4] || drain[out_row][6])
+      model.error($sformatf(
+                  "drain still set %0d cycles after the neighbor resumed (drain %b)",
+                  cyc - resume_at,
+                  drain[out_row]
+                  ));
+    foreach (ids[k]) begin
+      if (model.pkts[ids[k]].tail_cycle < 0)
+        model.error($sformatf(
+                    "VC %0d packet %0d sent after the neighbor resumed was not delivered",
+                    model.pkts[ids[k]].vc,
+                    ids[k]
+                    ));
+    end
+    wait_quiet(20000, "drain of an idle VC");
+    final_checks("drain of an idle VC");
+  endtask
+
+  // LINK SHARE
+  // Eight VCs saturate one output. Dragonfly shares the link equally by VC, Clos by the traffic
+  // class weights, with a zero weight taken as one.
+  task automatic test_link_share();
+    longint start_flits[           NumVcs];
+    longint total;
+    longint window;
+    real    expected   [           NumVcs];
+    real    share;
+    real    weight_sum;
+    real    busy;
+    int     weight     [NumTrafficClasses];
+    string  line;
+    start_test();
+    if (Build == BuildClos) begin
+      gcfg.clos_weight[0] = 8'd1;
+      gcfg.clos_weight[1] = 8'd2;
+      gcfg.clos_weight[2] = 8'd4;
+      gcfg.clos_weight[3] = 8'd0;
+    end
+    links_up();
+    for (int v = 0; v < NumVcs; v++) begin
+      add_flow(v % NumInputs, 0, v);
+      set_source(v % NumInputs, 9'b111111111, -1, 3);
+    end
+    weight_sum = 0.0;
+    for (int t = 0; t < NumTrafficClasses; t++) begin
+      weight[t] = (gcfg.clos_weight[t] == 0) ? 1 : int'(gcfg.clos_weight[t]);
+      weight_sum += real'(weight[t]);
+    end
+    for (int v = 0; v < NumVcs; v++) begin
+      if (Build == BuildClos) expected[v] = real'(weight[v/2]) / weight_sum / 2.0;
+      else expected[v] = 1.0 / real'(NumVcs);
+    end
+    window = 4000;
+    wait_cycles(800);
+    for (int v = 0; v < NumVcs; v++) start_flits[v] = model.tx_vc_flits[0][v];
+    wait_cycles(int'(window));
+    total = 0;
+    for (int v = 0; v < NumVcs; v++) total += model.tx_vc_flits[0][v] - start_flits[v];
+    busy = ratio(total, window);
+    line = $sformatf("METRIC link_share busy=%0.3f", busy);
+    if (Build == BuildClos) begin
+      for (int t = 0; t < NumTrafficClasses; t++) begin
+        share = ratio(
+            model.tx_vc_flits[0][2*t] - start_flits[2*t] +
+                      model.tx_vc_flits[0][2*t+1] - start_flits[2*t+1],
+            total
+        );
+        line = {line, $sformatf(" tc%0d=%0.3f/%0.3f", t, share, 2.0 * expected[2*t])};
+        if (share < 2.0 * expected[2*t] - 0.04 || share > 2.0 * expected[2*t] + 0.04)
+          model.error($sformatf(
+                      "traffic class %0d got %0.3f of the link, %0.3f expected",
+                      t,
+                      share,
+                      2.0 * expected[2*t]
+                      ));
+      end
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        share = ratio(model.tx_vc_flits[0][v] - start_flits[v], total);
+        line  = {line, $sformatf(" vc%0d=%0.3f", v, share)};
+        if (share < expected[v] - 0.04 || share > expected[v] + 0.04)
+          model.error($sformatf(
+                      "VC %0d got %0.3f of the link, %0.3f expected", v, share, expected[v]));
+      end
+    end
+    metrics.push_back(line);
+    if (busy < 0.95) model.error($sformatf("saturated output busy %0.3f, below 0.95", busy));
+    stop_sources();
+    wait_quiet(20000, "link share");
+    final_checks("link share");
+  endtask
+
+  // RANDOM TRAFFIC
+  // Plain traffic has neighbor stalls well under the watchdog, so nothing may be lost. With
+  // stalls, neighbors also stall past the watchdog and software clears drains. With sessions,
+  // links flap as well.
+  bit random_done;
+
+  typedef enum int {
+    RandomPlain,
+    RandomStalls,
+    RandomSessions
+  } random_mode_e;
+
+  task automatic random_faults(random_mode_e mode);
+    int o;
+    int action;
+    while (!random_done) begin
+      wait_cycles(300 + below(600));
+      if (random_done) break;
+      o = below(NumRows);
+      case (mode)
+        RandomPlain:  action = 0;
+        RandomStalls: action = (below(3) == 0) ? 2 : 0;
+        default:      action = below(4);
+      endcase
+      case (action)
+        0, 3: begin
+          sink_stuck[o] = 1'b1;
+          wait_cycles((mode == RandomPlain) ? 50 + below(300) : 100 + below(500));
+          sink_stuck[o] = 1'b0;
+        end
+        1: begin
+          link_drv[o] = 1'b0;
+          wait_cycles(20 + below(500));
+          cfg_drv[o].ds_reserve = 8'(1 + below(9));
+          cfg_drv[o].ds_shared = OccW'(9 - int'(cfg_drv[o].ds_reserve) + below(40));
+          link_drv[o] = 1'b1;
+        end
+        default: cfg_drv[o].drain_clear = NumVcs'(rnd());
+      endcase
+    end
+  endtask
+
+  task automatic test_random(random_mode_e mode);
+    int flows;
+    int packets;
+    int left;
+    bit sessions;
+    sessions = (mode != RandomPlain);
+    start_test();
+    phantom_pct = 5;
+    for (int o = 0; o < NumRows; o++) begin
+      if (below(2) != 0) begin
+        cfg_drv[o].ds_reserve = 8'(1 + below(9));
+        cfg_drv[o].ds_shared  = OccW'(9 - int'(cfg_drv[o].ds_reserve) + below(40));
+      end
+      cfg_drv[o].wdog_timeout = sessions ? 16'(200 + below(200)) : 16'h0400;
+      model.allow_missing[o] = sessions;
+      sink_delay_min[o] = 1 + below(4);
+      sink_delay_max[o] = sink_delay_min[o] + below(40);
+      sink_gap[o] = below(3);
+      sink_max[o] = 1 + below(15);
+    end
+    for (int o = 0; o < NumRows; o++)
+      metrics.push_back($sformatf(
+                        "METRIC %s config out%0d reserve=%0d shared=%0d timeout=%0d delay=%0d..%0d gap=%0d max_count=%0d",
+                        test_name,
+                        o,
+                        cfg_drv[o].ds_reserve,
+                        cfg_drv[o].ds_shared,
+                        cfg_drv[o].wdog_timeout,
+                        sink_delay_min[o],
+                        sink_delay_max[o],
+                        sink_gap[o],
+                        sink_max[o]
+                        ));
+    links_up();
+    packets = sessions ? 3000 : 2500;
+    for (int i = 0; i < NumInputs; i++) begin
+      flows = 1 + below(3);
+      for (int f = 0; f < flows; f++) add_flow(i, below(NumRows), below(NumVcs));
+      set_source(i, 9'(1 + below(511)), packets / NumInputs, 1 + below(4), (below(4
+                 ) == 0) ? 700 : 0);
+      src_gap[i] = below(10);
+      drv_idle_pct[i] = below(30);
+    end
+    random_done = 1'b0;
+    fork
+      random_faults(mode);
+    join_none
+    forever begin
+      wait_cycles(100);
+      left = 0;
+      for (int i = 0; i < NumInputs; i++) left += src_left[i] + queued_pkts(i);
+      if (left == 0) break;
+    end
+    random_done = 1'b1;
+    wait_cycles(1200);
+    for (int o = 0; o < NumRows; o++) begin
+      sink_stuck[o] = 1'b0;
+      link_drv[o]   = 1'b1;
+    end
+    wait_quiet(40000, "random");
+    final_checks("random");
+    for (int o = 0; o < NumRows; o++) begin
+      metrics.push_back($sformatf(
+                        "METRIC %s out%0d flits=%0d whole=%0d cut=%0d drained=%0d excess=%0d",
+                        test_name,
+                        o,
+                        model.tx_flits[o],
+                        model.tx_whole[o],
+                        model.partial[o],
+                        model.count_of(
+                            o, CauseDrain
+                        ),
+                        model.count_of(
+                            o, CauseExcessCredit
+                        )
+                        ));
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    rst_n = 1'b0;
+    now   = '0;
+    for (int r = 0; r < NumRows; r++) begin
+      row_bus[r] = '0;
+      tx_credit[r] = '0;
+      link_up[r] = 1'b0;
+      cfg_drv[r] = default_cfg();
+      cfg[r] = cfg_drv[r];
+    end
+    gcfg = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "line_rate_9";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    rng_state = 32'h9E3779B9 ^ (seed * 32'h85EBCA6B);
+    if (rng_state == 0) rng_state = 1;
+    max_cycles = 300000;
+    model = new(NumRows, NumCols, MyCol, seed);
+    case (test_name)
+      "line_rate_1":     test_line_rate(1);
+      "line_rate_5":     test_line_rate(5);
+      "line_rate_9":     test_line_rate(9);
+      "two_flows":       test_two_flows();
+      "shared_credit":   test_shared_credit();
+      "slow_credit":     test_slow_credit();
+      "grant_bound":     test_grant_bound();
+      "converge":        test_converge();
+      "excess_credit":   test_excess_credit();
+      "tx_link_down":    test_tx_link_down();
+      "stuck_output":    test_stuck_output();
+      "link_down_long":  test_link_down_long();
+      "link_share":      test_link_share();
+      "credit_starve":   test_credit_starve();
+      "drain_idle_vc":   test_drain_idle_vc();
+      "random":          test_random(RandomPlain);
+      "random_stalls":   test_random(RandomStalls);
+      "random_sessions": test_random(RandomSessions);
+      default:           model.error($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+endmodule

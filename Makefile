@@ -7,7 +7,7 @@ RTL_F      := -f rtl/okr_common.f -f rtl/okr_router.f
 JOBS       ?= $(shell nproc)
 ONLY       ?=
 
-.PHONY: ci lint test elab mutants synth clean
+.PHONY: ci lint test accept elab mutants synth clean
 
 ci: lint test elab
 
@@ -29,6 +29,12 @@ lint:
 # TEST
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)')
+
+# ACCEPT
+# The acceptance runs at radix 64. Each build takes a long time, so it runs outside CI.
+accept:
+	python3 scripts/run_tests.py --list dv/accept.list --out build/accept --jobs $(JOBS) --timeout 7200 \
+	  $(if $(ONLY),--only '$(ONLY)')
 
 # ELAB
 # The radix-64 router is read as its tile plus the top with the tile as a black box, because a flat

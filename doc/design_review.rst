@@ -29,7 +29,9 @@ not yet written.
        both ends are ready, which needs an input buffer empty of the old
        session. Tx credits reload at link-up and rx pending credits are
        dropped at link-down.
-     - not yet written
+     - Router tests ``link_down`` and ``reset`` (2x2 and 4x4, both builds),
+       input buffer tests ``link_down``, ``link_down_closed`` and
+       ``random_sessions``
    * - DR-2
      - Drain stops in the middle of a packet. A credit returns after the
        header and two flits of a 9-flit packet were discarded, drain ends, and
@@ -39,7 +41,9 @@ not yet written.
      - Drain works in whole packets, with a discard-to-tail state per
        column-buffer VC, and starts and ends only at packet boundaries. The
        release of a port reset also waits for a tx discard to reach its tail.
-     - not yet written
+     - Switch and output test ``stuck_output`` (the neighbor resumes in
+       mid-drain with 9-flit packets). Port reset cleared in mid-discard:
+       not yet written
    * - DR-3
      - A 10-flit packet with last on the tenth flit passes the checker, and
        the payload of a packet with a bad header check is counted again as
@@ -47,14 +51,15 @@ not yet written.
      - medium
      - Overlength is any tenth flit. A discard-to-last state per VC drops the
        rest of a bad packet uncounted and still credits it.
-     - not yet written
+     - Input buffer tests ``overlength`` (tenth flit with last) and
+       ``hdr_check`` (bad header followed by its payload)
    * - DR-4
      - A truncated packet on a VC that goes quiet is never closed. No first
        flit follows and the link stays up, so its slots and credits are held
        for good and it is never counted.
      - medium
      - An open-packet timeout closes it and counts it as truncation.
-     - not yet written
+     - Input buffer test ``open_timeout``
    * - DR-5
      - The watchdog cannot see a dead link. With the link down and credits
        still available, packets wait for the link rather than for credits, the
@@ -62,7 +67,8 @@ not yet written.
      - medium
      - The watchdog timer runs while flits are outstanding or a packet waits,
        and no credit returns or the link is down.
-     - not yet written
+     - Partly: switch and output test ``link_down_long``. The full-load
+       form at the top is not yet written
    * - DR-6
      - Two output VCs are granted in the same cycle against the same 9 free
        shared credits. 18 flits go into 9 slots, the downstream drops good
@@ -71,7 +77,7 @@ not yet written.
      - At most one packet start per cycle per output draws on the credit
        state, and an assertion checks that shared credits in use never exceed
        the shared size.
-     - not yet written
+     - Switch and output test ``shared_credit``
    * - DR-7
      - A queue holding one packet has its last slot read in the cycle a new
        packet is appended through the tail's next pointer. The scheduler has
@@ -81,7 +87,8 @@ not yet written.
      - Head, tail and empty of each queue are flops. An append to an empty
        queue, or in the cycle its tail is read, loads the head from the chain.
        A slot is freed only after its next pointer is used.
-     - not yet written
+     - Input buffer test ``hazards``, which requires each same-cycle case
+       to occur
    * - DR-8
      - The next output VC owner is chosen only after the tail leaves, so back
        to back packets on one VC lose a cycle each and run at 5/6 of line rate
@@ -90,7 +97,8 @@ not yet written.
      - The output chooses the next owner while the tail is in flight, the
        subswitch hands the lock over at the tail's grant, and a header may
        follow its own row buffer's tail.
-     - not yet written
+     - Switch and output tests ``line_rate_1``, ``line_rate_5`` and
+       ``line_rate_9``
    * - DR-9
      - The input interleaves two queues flit by flit, so a packet that won an
        idle output trickles at half rate while another packet waits for that
@@ -98,21 +106,23 @@ not yet written.
      - medium
      - The input scheduler is packet-granular, and the row buffer gives
        weight to the VC that holds a column lock (see R2-1 for the order).
-     - not yet written
+     - Switch and output test ``two_flows``
    * - DR-10
      - Every input of a Clos switch picks the up port that looked least
        congested a few cycles ago, so about 500 flits land on one port before
        they all move on together.
      - medium
      - Each input draws two up ports at random and takes the less congested.
-     - not yet written
+     - Partly: route unit test ``adaptive`` checks the two draws. The Clos
+       load balance at full load is not yet written
    * - DR-11
      - The watchdog starts late. Credits stop while about 246 remain, no
        packet waits until they run out, and the first discard comes about 250
        cycles after the timeout plus 64.
      - high
      - The timer runs while flits are outstanding and no credit returns.
-     - not yet written
+     - Switch and output test ``stuck_output`` and router test
+       ``stuck_output``
    * - DR-12
      - Allocation gated by credits starves long packets. At a slow port a
        1-flit head always fits the one free credit, so a 9-flit head never
@@ -120,7 +130,8 @@ not yet written.
      - high
      - The next owner of an output VC is chosen without regard to credits and
        keeps its claim until credits cover its length.
-     - not yet written
+     - Switch and output test ``slow_credit``. Across VCs,
+       ``credit_starve`` (see the README's known issues)
    * - DR-13
      - A flat radix-16 layout is about 500,000 cells and takes 16 hours or
        more to route. Flat synthesis of the full size is about 3 million
@@ -128,7 +139,8 @@ not yet written.
      - medium
      - Layout runs unit by unit at radix-16 parameters, and full-size
        synthesis keeps the tile hierarchy.
-     - not yet written
+     - ``make synth`` (tile synthesized once, glue with 64 instances).
+       ``make pnr`` is not yet written
    * - DR-14
      - The row and column credit loops close with no slack. One more register
        on a credit wire makes a loop of 10 cycles against a depth of 8, and a
@@ -136,14 +148,15 @@ not yet written.
      - medium
      - The loop length may not exceed the per-VC depth. Timing registers go
        outside the loops, or the depth grows with the loop.
-     - not yet written
+     - Switch and output tests ``line_rate_*``, router test
+       ``throughput_1vc``
    * - DR-15
      - A dragonfly router fed from terminal ports with one message class puts
        all traffic on one VC, which caps throughput.
      - medium
      - DR-8, DR-9 and DR-14 remove the per-packet bubbles, and the acceptance
        run reports the single-VC figure beside the spread one.
-     - not yet written
+     - Router tests ``throughput`` and ``throughput_1vc``
    * - R2-1
      - One row buffer streams VC a to output row 0 back to back, and VC b
        holds one packet for an idle row. Because the lock passes to the next
@@ -152,7 +165,8 @@ not yet written.
      - high
      - The input stage ranks eligible VCs by age first. Lock ownership only
        breaks ties, then round robin.
-     - not yet written
+     - Switch and output test ``grant_bound`` and the allocator's
+       grant-bound assertion
    * - R2-2
      - A link stays down longer than the watchdog timeout, every VC with
        traffic enters drain, and after link-up no credit can return because
@@ -161,7 +175,7 @@ not yet written.
      - high
      - Link-up ends drain on every VC of the port at a packet boundary and
        restarts the watchdog timers.
-     - not yet written
+     - Switch and output test ``link_down_long``
    * - R2-3
      - After reset the links come up before software has written the route
        tables. Lookups read random RAM words, about a third of which pass
@@ -169,7 +183,9 @@ not yet written.
      - high
      - The port reset bit resets to 1, so ready_o stays low until software has
        loaded and committed the tables and cleared it.
-     - not yet written
+     - Partly: router tests ``csr`` and ``reset`` read the reset value of
+       ``CTRL``. A check that ``ready_o`` stays low until the bit is
+       cleared is not yet written
    * - R2-4
      - A packet loses its tail and the open-packet timeout counts it. Its VC
        is in discard-to-last, so the next good packet on that VC is dropped
@@ -178,7 +194,8 @@ not yet written.
      - A first flit on a VC in discard-to-last ends the discard and starts a
        new packet with all the normal checks. The VC enters discard-to-last
        after an open-packet timeout.
-     - not yet written
+     - Input buffer test ``open_timeout`` (a good packet follows the
+       timed-out one on the same VC)
    * - R2-5
      - During a table update two routers of one group send a destination to
        each other over local ports at the same level. Each input fills with
@@ -189,7 +206,7 @@ not yet written.
      - The route unit discards and counts (bad turn) any packet that would
        go from a local port to a local port, or from an up port to an up
        port.
-     - not yet written
+     - Route unit test ``roles`` (local to local and up to up turns)
    * - R2-6
      - A neighbor built like this router debits every VC, including one that
        is illegal here. Flits dropped for an illegal VC are never credited, so
@@ -199,4 +216,5 @@ not yet written.
      - Every flit dropped for an illegal VC is credited on the VC number it
        arrived on. A neighbor that never debited it clips the return as an
        excess credit. Only overrun flits go uncredited.
-     - not yet written
+     - Input buffer test ``bad_vc``, whose model credits every illegal-VC
+       flit

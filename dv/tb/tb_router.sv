@@ -1,9 +1,9 @@
 // Top-level testbench of the router: link and APB models, reference model and tests.
 
 module tb_router #(
-  parameter okr_pkg::build_e Build = okr_pkg::BuildDragonfly,
-  parameter int unsigned NumRows = 2,
-  parameter int unsigned NumCols = 2
+    parameter okr_pkg::build_e Build = okr_pkg::BuildDragonfly,
+    parameter int unsigned NumRows = 2,
+    parameter int unsigned NumCols = 2
 );
 
   import okr_pkg::*;
@@ -90,29 +90,29 @@ module tb_router #(
   logic                        irq;
 
   okr_router #(
-    .Build  (Build),
-    .NumRows(NumRows),
-    .NumCols(NumCols)
+      .Build  (Build),
+      .NumRows(NumRows),
+      .NumCols(NumCols)
   ) u_dut (
-    .clk_i      (clk),
-    .rst_ni     (rst_n),
-    .rx_flit_i  (rx_flit),
-    .rx_credit_o(rx_credit),
-    .tx_flit_o  (tx_flit),
-    .tx_credit_i(tx_credit),
-    .link_up_i  (link_up),
-    .ready_o    (ready),
-    .psel_i     (psel),
-    .penable_i  (penable),
-    .pwrite_i   (pwrite),
-    .paddr_i    (paddr),
-    .pwdata_i   (pwdata),
-    .pstrb_i    (pstrb),
-    .pprot_i    (pprot),
-    .prdata_o   (prdata),
-    .pready_o   (pready),
-    .pslverr_o  (pslverr),
-    .irq_o      (irq)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .rx_flit_i  (rx_flit),
+      .rx_credit_o(rx_credit),
+      .tx_flit_o  (tx_flit),
+      .tx_credit_i(tx_credit),
+      .link_up_i  (link_up),
+      .ready_o    (ready),
+      .psel_i     (psel),
+      .penable_i  (penable),
+      .pwrite_i   (pwrite),
+      .paddr_i    (paddr),
+      .pwdata_i   (pwdata),
+      .pstrb_i    (pstrb),
+      .pprot_i    (pprot),
+      .prdata_o   (prdata),
+      .pready_o   (pready),
+      .pslverr_o  (pslverr),
+      .irq_o      (irq)
   );
 
   // LINK MODELS
@@ -122,26 +122,26 @@ module tb_router #(
     logic         port_link_up;
 
     okr_rx_bfm #(
-      .Port(p)
+        .Port(p)
     ) u_rx (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .cycle_i    (cycle),
-      .rx_flit_o  (port_rx_flit),
-      .rx_credit_i(rx_credit[p]),
-      .link_up_o  (port_link_up),
-      .ready_i    (ready[p])
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .cycle_i    (cycle),
+        .rx_flit_o  (port_rx_flit),
+        .rx_credit_i(rx_credit[p]),
+        .link_up_o  (port_link_up),
+        .ready_i    (ready[p])
     );
 
     okr_tx_bfm #(
-      .Port(p)
+        .Port(p)
     ) u_tx (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .cycle_i    (cycle),
-      .tx_flit_i  (tx_flit[p]),
-      .tx_credit_o(port_tx_credit),
-      .link_up_i  (port_link_up)
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .cycle_i    (cycle),
+        .tx_flit_i  (tx_flit[p]),
+        .tx_credit_o(port_tx_credit),
+        .link_up_i  (port_link_up)
     );
 
     assign rx_flit[p]   = port_rx_flit;
@@ -151,18 +151,18 @@ module tb_router #(
 
   // APB MASTER
   okr_apb_bfm u_apb (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .psel_o   (psel),
-    .penable_o(penable),
-    .pwrite_o (pwrite),
-    .paddr_o  (paddr),
-    .pwdata_o (pwdata),
-    .pstrb_o  (pstrb),
-    .pprot_o  (pprot),
-    .prdata_i (prdata),
-    .pready_i (pready),
-    .pslverr_i(pslverr)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .paddr_o  (paddr),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .pprot_o  (pprot),
+      .prdata_i (prdata),
+      .pready_i (pready),
+      .pslverr_i(pslverr)
   );
 
   // TEST STATE
@@ -1503,6 +1503,409 @@ module tb_router #(
     if (!error) dv_error($sformatf("%s (0x%05h): no pslverr", what, addr));
   endtask
 
+  // ACCESS ERRORS ON REGISTERS WITH STATE
+  task automatic refused(bit write, bit [31:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                         bit [2:0] prot, string what);
+    bit [31:0] rdata;
+    bit error;
+    u_apb.access(write, addr, wdata, strb, prot, rdata, error);
+    if (!error) dv_error($sformatf("%s (0x%05h): no pslverr", what, addr));
+    if (!write && rdata != 32'h0)
+      dv_error($sformatf("%s (0x%05h): refused read returned 0x%08h", what, addr, rdata));
+  endtask
+
+  // Writes to every read-only register, unprivileged writes and reads with strobes are refused
+  // and change nothing, also where an access has a side effect (pop, clear, W1C, port reset).
+  task automatic test_csr_errors();
+    int unsigned ports[2];
+    bit [31:0] status_mask;
+    bit [31:0] entry;
+    bit [31:0] record;
+    build_env(1'b0);
+    reset_router();
+    configure_router();
+    bring_up();
+    clean_test = 1'b0;
+
+    // Two bad headers on two ports leave two log records and two counts
+    ports = '{0, NumPorts - 1};
+    foreach (ports[i]) send(fault_packet(ports[i], FaultHdrCheck));
+    wait_quiet();
+    wait_cycles(64);
+    u_apb.read_expect(AddrLogCount, 32'hFFFF_FFFF, 32'h2, "LOG_COUNT after two faults");
+
+    // Global read-only registers
+    refused(1'b1, AddrId, 32'h0, 4'hF, 3'b001, "write to ID");
+    refused(1'b1, AddrBuild, 32'hFFFF_FFFF, 4'hF, 3'b001, "write to BUILD");
+    refused(1'b1, AddrLogCount, 32'h0, 4'hF, 3'b001, "write to LOG_COUNT");
+    refused(1'b1, AddrLogData, 32'h0, 4'hF, 3'b001, "write to LOG_DATA");
+    u_apb.read_expect(AddrId, 32'hFFFF_FFFF, 32'h4F4B_5201, "ID after a refused write");
+    u_apb.read_expect(AddrBuild, 32'h0000_FF01, {16'h0, 4'(NumCols), 4'(NumRows), 7'h0, Build},
+                      "BUILD after a refused write");
+    u_apb.read_expect(AddrLogCount, 32'hFFFF_FFFF, 32'h2, "LOG_COUNT after refused writes");
+
+    // Per-port read-only registers, written with ones so that an alias of CTRL would reset it
+    status_mask = 32'h0000_FF07;
+    for (int p = 0; p < NumPorts; p++) begin
+      refused(1'b1, port_addr(p, OffStatus), 32'hFFFF_FFFF, 4'hF, 3'b001, "write to STATUS");
+      refused(1'b1, port_addr(p, OffBufStatus), 32'hFFFF_FFFF, 4'hF, 3'b001, "write to BUF_STATUS");
+      refused(1'b1, port_addr(p, OffTxCreditStatus), 32'hFFFF_FFFF, 4'hF, 3'b001,
+              "write to TX_CREDIT_STATUS");
+    end
+    wait_cycles(16);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!ready[p] || !link_up[p])
+        dv_error($sformatf("port %0d went down after refused writes", p));
+      u_apb.read_expect(port_addr(p, OffStatus), status_mask, 32'h0000_0007, $sformatf(
+                        "port %0d STATUS after refused writes", p));
+      u_apb.read_expect(port_addr(p, OffBufStatus), 32'h01FF_01FF, 32'h0100_0000, $sformatf(
+                        "port %0d BUF_STATUS after refused writes", p));
+      u_apb.read_expect(port_addr(p, OffTxCreditStatus), 32'h0001_01FF, 32'h0, $sformatf(
+                        "port %0d TX_CREDIT_STATUS after refused writes", p));
+      u_apb.read_expect(port_addr(p, OffCtrl), 32'hFFFF_FFFF, {16'h0, cfg.legal_vcs[p], 8'h00},
+                        $sformatf("port %0d CTRL after refused writes", p));
+    end
+
+    // Unprivileged writes, with and without the other protection bits
+    refused(1'b1, port_addr(0, OffCtrl), {16'h0, cfg.legal_vcs[0], 8'h01}, 4'hF, 3'b000,
+            "unprivileged port reset");
+    refused(1'b1, port_addr(0, OffCountCause + 4 * CauseHdrCheck), 32'h0, 4'hF, 3'b110,
+            "unprivileged counter clear");
+    refused(1'b1, AddrIrqStatus, 32'hFFFF_FFFF, 4'hF, 3'b010, "unprivileged IRQ_STATUS clear");
+    refused(1'b1, AddrIrqEnable, 32'hFFFF_FFFF, 4'hF, 3'b000, "unprivileged IRQ_ENABLE write");
+    refused(1'b1, AddrEccInject, 32'h000F_FFFF, 4'hF, 3'b100, "unprivileged ECC_INJECT write");
+    refused(1'b1, AddrLogLost, 32'h0, 4'hF, 3'b000, "unprivileged LOG_LOST write");
+    refused(1'b1, AddrTermTable, 32'h0, 4'hF, 3'b000, "unprivileged table write");
+    refused(1'b1, AddrTableBank, 32'h0, 4'hF, 3'b000, "unprivileged commit");
+    wait_cycles(16);
+    if (!ready[0] || !link_up[0]) dv_error("port 0 went down after an unprivileged port reset");
+    u_apb.read_expect(port_addr(0, OffCtrl), 32'hFFFF_FFFF, {16'h0, cfg.legal_vcs[0], 8'h00},
+                      "port 0 CTRL after an unprivileged write");
+    u_apb.read_expect(port_addr(0, OffCountCause + 4 * CauseHdrCheck), 32'hFFFF_FFFF, 32'h1,
+                      "port 0 COUNT_CAUSE[1] after an unprivileged clear");
+    u_apb.read_expect(AddrIrqStatus, 32'hFFFF_FFFF, 32'h1 << CauseHdrCheck,
+                      "IRQ_STATUS after an unprivileged clear");
+    u_apb.read_expect(AddrIrqEnable, 32'hFFFF_FFFF, 32'h0,
+                      "IRQ_ENABLE after an unprivileged write");
+    u_apb.read_expect(AddrEccInject, 32'hFFFF_FFFF, 32'h0,
+                      "ECC_INJECT after an unprivileged write");
+    u_apb.read_expect(AddrTableBank, 32'hFFFF_FFFF, 32'h1,
+                      "TABLE_BANK after an unprivileged commit");
+    entry = 32'(secded_encode(cfg.term_table[0]));
+    u_apb.read_expect(AddrTermTable, 32'hFFFF_FFFF, entry,
+                      "terminal entry 0 after an unprivileged write");
+    if (irq) dv_error("irq_o high with IRQ_ENABLE clear");
+
+    // Reads with strobes, including the popping LOG_DATA
+    refused(1'b0, AddrId, 32'h0, 4'b1000, 3'b001, "read of ID with a strobe");
+    refused(1'b0, AddrLogData, 32'h0, 4'hF, 3'b001, "read of LOG_DATA with strobes");
+    refused(1'b0, port_addr(NumPorts - 1, OffCountCause + 4 * CauseHdrCheck), 32'h0, 4'b0001,
+            3'b001, "read of a counter with a strobe");
+    refused(1'b0, port_addr(0, OffStatus), 32'h0, 4'b0100, 3'b001, "read of STATUS with a strobe");
+    u_apb.read_expect(AddrLogCount, 32'hFFFF_FFFF, 32'h2,
+                      "LOG_COUNT after a refused LOG_DATA read");
+
+    // Both records are still there
+    for (int n = 0; n < 2; n++) begin
+      u_apb.read(AddrLogData, record);
+      if (!record[31] || record[20:16] != CauseHdrCheck ||
+          (record[29:24] != ports[0] && record[29:24] != ports[1]))
+        dv_error($sformatf("log record 0x%08h after refused accesses", record));
+    end
+    u_apb.read_expect(AddrLogCount, 32'hFFFF_FFFF, 32'h0, "LOG_COUNT after two pops");
+    drain_and_check();
+  endtask
+
+  // SECDED codeword {check[5:0], entry[13:0]} as the specification gives it
+  function automatic bit [CodeW-1:0] secded_encode(bit [EntryW-1:0] data);
+    bit [13:0] masks [5];
+    bit [ 4:0] check;
+    masks = '{14'h2D5B, 14'h366D, 14'h078E, 14'h07F0, 14'h3800};
+    for (int j = 0; j < 5; j++) check[j] = ^(data & masks[j]);
+    return {^{check, data}, check, data};
+  endfunction
+
+  // ECC injection at the top: a single-bit error is corrected at every lookup and counted at
+  // the input that looked it up, a double-bit error discards the packet.
+  task automatic test_ecc_inject();
+    int unsigned target;
+    int unsigned bit_a;
+    int unsigned bit_b;
+    bit [31:0] mask;
+    build_env(1'b0);
+    reset_router();
+    configure_router();
+    bring_up();
+    clean_test = 1'b0;
+
+    // Single-bit error in the terminal entry of one port, committed
+    target = rng.below(NumPorts);
+    bit_a = rng.below(CodeW);
+    mask = 32'h1 << bit_a;
+    u_apb.write(AddrEccInject, mask);
+    u_apb.read_expect(AddrEccInject, 32'hFFFF_FFFF, mask, "ECC_INJECT");
+    u_apb.write(AddrTermTable + 4 * target, 32'(cfg.term_table[target]));
+    u_apb.write(AddrEccInject, 32'h0);
+    u_apb.read_expect(AddrTermTable + 4 * target, 32'hFFFF_FFFF, 32'(secded_encode(
+                      cfg.term_table[target])) ^ mask,
+                      "terminal entry written with a single-bit mask");
+    u_apb.write(AddrTableBank, 32'h0);
+    wait_cycles(32);
+    for (int n = 0; n < int'(2 * NumPorts); n++) begin
+      int unsigned in_port;
+      in_port = n % NumPorts;
+      sb.expect_counts.add_cause(in_port, CauseTableCorr);
+      send_and_wait(uniform_packet(in_port, target, random_length(), 1'b0));
+    end
+    wait_quiet();
+    for (int p = 0; p < NumPorts; p++) begin
+      u_apb.read_expect(port_addr(p, OffCountCause + 4 * CauseTableCorr), 32'hFFFF_FFFF,
+                        sb.expect_counts.cause[p][CauseTableCorr], $sformatf(
+                        "port %0d COUNT_CAUSE[13] after lookups of a corrected entry", p));
+    end
+
+    // Double-bit error in another port's entry, committed to the other bank
+    target = (target + 1) % NumPorts;
+    bit_a  = rng.below(CodeW);
+    bit_b  = (bit_a + 1 + rng.below(CodeW - 1)) % CodeW;
+    mask   = (32'h1 << bit_a) | (32'h1 << bit_b);
+    u_apb.write(AddrEccInject, mask);
+    u_apb.write(AddrTermTable + 4 * target, 32'(cfg.term_table[target]));
+    u_apb.write(AddrEccInject, 32'h0);
+    u_apb.read_expect(AddrTermTable + 4 * target, 32'hFFFF_FFFF, 32'(secded_encode(
+                      cfg.term_table[target])) ^ mask,
+                      "terminal entry written with a double-bit mask");
+    u_apb.write(AddrTableBank, 32'h1);
+    wait_cycles(32);
+    for (int n = 0; n < int'(2 * NumPorts); n++) begin
+      okr_packet pkt;
+      pkt = uniform_packet(n % NumPorts, target, random_length(), 1'b0);
+      pkt.pred = pred_drop(CauseTableUncorr);
+      send(pkt);
+      wait_cycles(rng.range(0, 20));
+    end
+    wait_quiet();
+    drain_and_check();
+  endtask
+
+  // The interrupt: only an enabled cause raises irq_o, and W1C of its status bit lowers it.
+  task automatic watch_irq_low(int unsigned cycles, string what);
+    for (int n = 0; n < int'(cycles); n++) begin
+      @(negedge clk);
+      if (irq) begin
+        dv_error($sformatf("irq_o high %s", what));
+        break;
+      end
+    end
+  endtask
+
+  task automatic wait_irq(bit level, int unsigned limit, string what);
+    int unsigned waited;
+    waited = 0;
+    @(negedge clk);
+    while (irq != level && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (irq != level) dv_error($sformatf("irq_o not %0d within %0d cycles %s", level, limit, what));
+  endtask
+
+  task automatic test_irq();
+    bit [31:0] count;
+    bit [31:0] record;
+    build_env(1'b0);
+    reset_router();
+    configure_router();
+    bring_up();
+    if (irq) dv_error("irq_o high after bring-up");
+    u_apb.write(AddrIrqEnable, 32'h1 << CauseHdrCheck);
+
+    // A cause that is not enabled sets its status bit only
+    send(fault_packet(0, FaultPoison));
+    watch_irq_low(300, "after a poisoned packet with only the header-check cause enabled");
+    u_apb.read_expect(AddrIrqStatus, 32'hFFFF_FFFF, 32'h1 << CausePoison,
+                      "IRQ_STATUS after a poisoned packet");
+
+    // The enabled cause raises the line, W1C of its bit lowers it
+    send(fault_packet(NumPorts - 1, FaultHdrCheck));
+    wait_irq(1'b1, 300, "after a header-check fault");
+    u_apb.read_expect(AddrIrqStatus, 32'hFFFF_FFFF,
+                      (32'h1 << CausePoison) | (32'h1 << CauseHdrCheck),
+                      "IRQ_STATUS after both faults");
+    u_apb.write(AddrIrqStatus, 32'h1 << CauseHdrCheck);
+    wait_irq(1'b0, 8, "after W1C of the header-check bit");
+    watch_irq_low(50, "with only a disabled cause pending");
+    u_apb.read_expect(AddrIrqStatus, 32'hFFFF_FFFF, 32'h1 << CausePoison,
+                      "IRQ_STATUS after W1C of the header-check bit");
+
+    // Enabling a pending cause raises the line, and clearing it lowers it
+    u_apb.write(AddrIrqEnable, (32'h1 << CauseHdrCheck) | (32'h1 << CausePoison));
+    wait_irq(1'b1, 8, "after enabling the pending poison cause");
+    u_apb.write(AddrIrqStatus, 32'h1 << CausePoison);
+    wait_irq(1'b0, 8, "after W1C of the poison bit");
+    u_apb.read_expect(AddrIrqStatus, 32'hFFFF_FFFF, 32'h0, "IRQ_STATUS after both W1C");
+
+    // Empty the log for the clean end checks
+    u_apb.read(AddrLogCount, count);
+    for (int n = 0; n < int'(count); n++) u_apb.read(AddrLogData, record);
+    clean_test = 1'b1;
+    drain_and_check();
+  endtask
+
+  // PORT RESET IN MID-TRAFFIC
+  bit traffic_stop;
+  bit credit_watch;
+
+  function automatic int unsigned other_port(int unsigned victim);
+    int unsigned port;
+    port = rng.below(NumPorts - 1);
+    return port >= victim ? port + 1 : port;
+  endfunction
+
+  task automatic other_traffic(int unsigned victim, bit include_victim);
+    while (!traffic_stop) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (p == victim && !include_victim) continue;
+        if (rx_agents[p].queued() < 3 && rng.chance(30)) begin
+          send(uniform_packet(
+               p, include_victim ? rng.below(NumPorts) : other_port(victim), random_length(), 1'b0
+               ));
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // No credit leaves the port from the end of its session to the next link-up
+  task automatic watch_credits(int unsigned victim);
+    while (credit_watch) begin
+      @(negedge clk);
+      if (credit_watch && rx_credit[victim].valid)
+        dv_error($sformatf("port %0d returned a credit in port reset", victim));
+    end
+  endtask
+
+  task automatic test_port_reset();
+    int unsigned victim;
+    int unsigned waited;
+    int unsigned discards;
+    int unsigned settled;
+    bit [31:0] count;
+    okr_packet to_victim[$];
+    build_env(1'b0);
+    reset_router();
+    configure_router();
+    bring_up();
+    clean_test = 1'b0;
+    victim = rng.below(NumPorts);
+    traffic_stop = 1'b0;
+    fork
+      other_traffic(victim, 1'b0);
+    join_none
+
+    // The victim sends to the others, and is frozen with a packet half sent
+    for (int n = 0; n < 30; n++) send(uniform_packet(victim, other_port(victim), 9, 1'b0));
+    waited = 0;
+    while (waited < 3000) begin
+      bit midway;
+      midway = 1'b0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (rx_agents[victim].active[v] != null && rx_agents[victim].position[v] != 0)
+          midway = 1'b1;
+      end
+      if (midway && waited > 200) break;
+      @(posedge clk);
+      waited++;
+    end
+    rx_agents[victim].gap_percent = 100;
+    wait_cycles(2);
+
+    // Port reset while the link is still up, then the link layer drops the link
+    u_apb.write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h01});
+    wait_cycles(6);
+    credit_watch = 1'b1;
+    fork
+      watch_credits(victim);
+    join_none
+    if (ready[victim]) dv_error($sformatf("port %0d: ready_o high in port reset", victim));
+    u_apb.read_expect(port_addr(victim, OffStatus), 32'h0000_0003, 32'h0, $sformatf(
+                      "port %0d STATUS in port reset", victim));
+    rx_agents[victim].want_up = 1'b0;
+    wait_cycles(8);
+
+    // Packets for the victim's output are discarded whole at its tx
+    for (int n = 0; n < 12; n++) begin
+      okr_packet pkt;
+      pkt = uniform_packet(other_port(victim), victim, random_length(), 1'b0);
+      send(pkt);
+      to_victim.push_back(pkt);
+      wait_cycles(rng.range(0, 12));
+    end
+    waited = 0;
+    count  = 0;
+    while (count < 12 && waited < 100) begin
+      u_apb.read(port_addr(victim, OffCountCause + 4 * CauseTxPortReset), count);
+      waited++;
+    end
+    foreach (to_victim[i]) begin
+      if (!to_victim[i].sent)
+        dv_error($sformatf("packet for the reset port not sent: %s", to_victim[i].describe()));
+    end
+    settled = sb.settle_port_reset(victim);
+    if (count != 12 || settled != 12)
+      dv_error($sformatf(
+               "port %0d: %0d packets sent to it in port reset, COUNT_CAUSE[17] %0d, %0d not delivered",
+               victim,
+               12,
+               count,
+               settled
+               ));
+    if (ready[victim]) dv_error($sformatf("port %0d: ready_o high in port reset", victim));
+
+    // Release: an APB access and the link in the first cycle after ready_o rises
+    rx_agents[victim].gap_percent = 0;
+    rx_agents[victim].want_up = 1'b1;
+    for (int n = 0; n < 4; n++) send(uniform_packet(victim, other_port(victim), 1, 1'b0));
+    u_apb.write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h00});
+    waited = 0;
+    @(negedge clk);
+    while (!ready[victim] && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!ready[victim]) dv_error($sformatf("port %0d: ready_o not back after port reset", victim));
+    credit_watch = 1'b0;
+    u_apb.read_expect(port_addr(victim, OffStatus), 32'h0000_0001, 32'h1, $sformatf(
+                      "port %0d STATUS in the first cycle after ready_o rose", victim));
+    waited = 0;
+    while (!link_up[victim] && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!link_up[victim]) dv_error($sformatf("port %0d: link not back after port reset", victim));
+
+    // Everything runs again, to and from the victim
+    traffic_stop = 1'b1;
+    wait_cycles(2);
+    traffic_stop = 1'b0;
+    fork
+      other_traffic(victim, 1'b1);
+    join_none
+    wait_cycles(1500);
+    traffic_stop = 1'b1;
+    wait_cycles(2);
+    metrics.push_back($sformatf(
+                      "METRIC %s port_reset port=%0d tx_port_reset=%0d rx_link_down=%0d",
+                      cfg.name(),
+                      victim,
+                      count,
+                      sb.expect_counts.cause[victim][CauseLinkDown]
+                      ));
+    if (sb.expect_counts.cause[victim][CauseLinkDown] == 0)
+      dv_error("no packet was open at the port reset");
+    drain_and_check();
+  endtask
+
   // MAIN
   initial begin
     rst_n = 1'b0;
@@ -1531,6 +1934,10 @@ module tb_router #(
       "commit": test_commit();
       "hotspot": test_hotspot();
       "stuck_output": test_stuck_output();
+      "csr_errors": test_csr_errors();
+      "ecc_inject": test_ecc_inject();
+      "irq": test_irq();
+      "port_reset": test_port_reset();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

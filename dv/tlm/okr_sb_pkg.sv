@@ -210,6 +210,33 @@ package okr_sb_pkg;
       end
     endfunction
 
+    // A packet whose only output is in port reset is discarded whole there and counted as tx
+    // port reset. Returns how many packets were settled this way.
+    function int unsigned settle_port_reset(int unsigned port);
+      int unsigned settled;
+      settled = 0;
+      foreach (pkts[id]) begin
+        okr_packet pkt;
+        bit only;
+        pkt = pkts[id];
+        if (pkt.pred.fate != FateDeliver || pkt.started || pkt.done || !pkt.sent) continue;
+        only = pkt.pred.legal[port*NumVcs+:NumVcs] != '0;
+        for (int p = 0; p < cfg.ports; p++) begin
+          if (p != port && pkt.pred.legal[p*NumVcs+:NumVcs] != '0) only = 1'b0;
+        end
+        if (!only) continue;
+        expect_counts.unaccount(pkt, cfg.ports);
+        expect_counts.rx_flits[pkt.in_port] += pkt.nflits;
+        expect_counts.rx_pkts[pkt.in_port]++;
+        expect_counts.add_cause(port, CauseTxPortReset);
+        pending--;
+        pkt.done = 1'b1;
+        pkts.delete(id);
+        settled++;
+      end
+      return settled;
+    endfunction
+
     // A packet bound for a port whose link went down may be lost there in two ways the
     // specification allows: discarded whole at the link-down if the output had started it, or
     // drained by the watchdog while the link stayed down. Such packets are counted here, and

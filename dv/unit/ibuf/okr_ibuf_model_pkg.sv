@@ -22,6 +22,9 @@ package okr_ibuf_model_pkg;
   // A flit this close to an open-packet deadline has no specified outcome.
   localparam int TimeoutGuard = 2;
 
+  // An error record may be presented a few cycles away from the count it belongs to.
+  localparam int RecordSlack = 8;
+
   typedef enum int {
     VcClosed,
     VcOpen,
@@ -146,6 +149,12 @@ package okr_ibuf_model_pkg;
     longint cyc;
   } disc_obs_t;
 
+  typedef struct {
+    cause_e             cause;
+    logic [DetailW-1:0] detail;
+    longint             cyc;
+  } rec_obs_t;
+
   // MODEL
   class ibuf_model;
     build_e build;
@@ -225,6 +234,19 @@ package okr_ibuf_model_pkg;
     longint hit_rel_disc;
     longint hit_two_frees;
     longint hit_rel_busy_queue;
+    longint hit_trunc_rel;  // truncation on a VC in the cycle a closed packet of it is released
+    longint hit_trunc_route;  // truncation on a VC in the cycle a closed packet's route comes in
+    longint hit_trunc_route_next;  // truncation on a VC in the cycle after that
+    longint hit_multi_count;  // two or more ingress counts in one cycle
+
+    // Error records of the ingress: one per count, detail {vc, dest[12:0]}
+    bit check_records;
+    rec_obs_t rec_exp[$];
+    rec_obs_t rec_wait[$];
+    longint records_seen;
+    longint inbuf_leak_records;
+    int trunc_vc;  // VC truncated in this cycle, or -1
+    longint route_in_cyc[NumVcs];  // last cycle a closed packet's route result came in, by VC
 
     // Last sample, for the checks the tests call
     sample_t last;
@@ -261,6 +283,7 @@ package okr_ibuf_model_pkg;
         framing_run[v] = 1'b0;
         last_flit[v] = 0;
         timed_out_at[v] = -100;
+        route_in_cyc[v] = -100;
         pending[v].delete();
         used[v] = 0;
         cred_exp[v] = 0;
@@ -299,6 +322,10 @@ package okr_ibuf_model_pkg;
       exp_rx_pkt  = 0;
       obs_rx_pkt  = 0;
       exp_rx_flit = 0;
+      rec_exp.delete();
+      rec_wait.delete();
+      records_seen = 0;
+      inbuf_leak_records = 0;
       obs_rx_flit = 0;
     endfunction
 
@@ -349,10 +376,15 @@ package okr_ibuf_model_pkg;
     endfunction
 
     // FATES
+    function void expect_record(cause_e cause, int vc, logic [12:0] dest);
+      rec_exp.push_back(rec_obs_t'{cause: cause, detail: {VcW'(vc), dest}, cyc: cyc});
+    endfunction
+
     function void mark_bad(pkt_c pkt, cause_e cause);
       pkt.bad   = 1'b1;
       pkt.cause = cause;
       exp_count[cause]++;
+      expect_record(cause, pkt.vc, pkt.hdr[12:0]);
       if (pkt.flits.size() == 0) pkt.decided = 1'b1;
     endfunction
 
@@ -422,7 +454,12 @@ package okr_ibuf_model_pkg;
 
       if (f.first) begin
         framing_run[vc] = 1'b0;
-        if (vstate[vc] == VcOpen) mark_bad(open_pkt[vc], CauseTruncation);
+        if (vstate[vc] == VcOpen) begin
+          mark_bad(open_pkt[vc], CauseTruncation);
+          trunc_vc = vc;
+          if (route_in_cyc[vc] == cyc) hit_trunc_route++;
+          if (route_in_cyc[vc] == cyc - 1) hit_trunc_route_next++;
+        end
         open_pkt[vc] = null;
         pkt = new(next_id++, vc, f.data[31:0], cyc);
         all_pkts.push_back(pkt);
@@ -461,7 +498,10 @@ package okr_ibuf_model_pkg;
       end else begin
         case (vstate[vc])
           VcClosed: begin
-            if (!framing_run[vc]) exp_count[CauseFraming]++;
+            if (!framing_run[vc]) begin
+              exp_count[CauseFraming]++;
+              expect_record(CauseFraming, vc, 13'h0);
+            end
             framing_run[vc] = 1'b1;
             credited = avail;
           end
@@ -520,6 +560,7 @@ package okr_ibuf_model_pkg;
       while (route_q.size() != 0 && route_q[0].route_due <= cyc) begin
         pkt = route_q.pop_front();
         pkt.route_in = 1'b1;
+        if (pkt.last_written && !pkt.decided) route_in_cyc[pkt.vc] = cyc;
         if (pkt.bad || pkt.decided) continue;
         if (!pkt.route.ok && pkt.last_written) mark_bad(pkt, route_cause(pkt.route.cause));
       end
@@ -643,6 +684,38 @@ package okr_ibuf_model_pkg;
       end
     endfunction
 
+    // ERROR RECORDS
+    function void match_records();
+      int keep;
+      bit found;
+      keep = 0;
+      while (rec_wait.size() > keep) begin
+        found = 1'b0;
+        for (int i = 0; i < rec_exp.size(); i++) begin
+          if (rec_exp[i].cause == rec_wait[keep].cause &&
+              rec_exp[i].detail == rec_wait[keep].detail) begin
+            rec_exp.delete(i);
+            found = 1'b1;
+            break;
+          end
+        end
+        if (found) begin
+          rec_wait.delete(keep);
+        end else if (cyc - rec_wait[keep].cyc > RecordSlack) begin
+          error($sformatf(
+                "ingress error record cause %0d detail 0x%04h (vc %0d dest 0x%04h) matches no counted fault",
+                rec_wait[keep].cause,
+                rec_wait[keep].detail,
+                rec_wait[keep].detail[15:13],
+                rec_wait[keep].detail[12:0]
+                ));
+          rec_wait.delete(keep);
+        end else begin
+          keep++;
+        end
+      end
+    endfunction
+
     // ROW BUS
     function void check_row(int_flit_t row);
       int        queue_index;
@@ -717,6 +790,7 @@ package okr_ibuf_model_pkg;
       f = flit_prev;
 
       // A route result is taken before the flit checked in the same cycle
+      trunc_vc = -1;
       route_results();
       if (f.valid && session) begin
         if (cyc - session_start <= 2) error("testbench: flit too close to the session start");
@@ -759,6 +833,7 @@ package okr_ibuf_model_pkg;
 
       // Decisions
       if (s.rel.valid && s.disc.valid) hit_rel_disc++;
+      if (s.rel.valid && int'(s.rel.vc) == trunc_vc) hit_trunc_rel++;
       if (s.rel.valid) release_pkt(s.rel);
       if (s.disc.valid)
         disc_wait.push_back(disc_obs_t'{vc: int'(s.disc.vc), open: s.disc.open, cyc: cyc});
@@ -801,6 +876,20 @@ package okr_ibuf_model_pkg;
       if (s.err_ingress.valid &&
           (s.err_ingress.cause == CauseNone || s.err_ingress.cause > CauseBadTurn))
         error($sformatf("ingress error record with cause %0d", s.err_ingress.cause));
+      begin
+        int counted;
+        counted = 0;
+        for (int n = 1; n <= int'(CauseBadTurn); n++) counted += int'(s.ev_ingress.cause[n]);
+        if (counted >= 2) hit_multi_count++;
+      end
+      if (s.err_ingress.valid) begin
+        records_seen++;
+        if (check_records)
+          rec_wait.push_back(rec_obs_t
+'{cause: s.err_ingress.cause, detail: s.err_ingress.detail, cyc: cyc});
+      end
+      if (check_records) match_records();
+      if (s.err_inbuf.valid && s.err_inbuf.cause == CauseLeak) inbuf_leak_records++;
       if (s.err_inbuf.valid && !(leak_allowed && s.err_inbuf.cause == CauseLeak))
         error(
             $sformatf(
@@ -884,6 +973,16 @@ package okr_ibuf_model_pkg;
         error($sformatf("%s: rx_pkt %0d, expected %0d", where, obs_rx_pkt, exp_rx_pkt));
       if (obs_rx_flit != exp_rx_flit)
         error($sformatf("%s: rx_flit %0d, expected %0d", where, obs_rx_flit, exp_rx_flit));
+      if (check_records && rec_wait.size() != 0)
+        error($sformatf("%s: %0d error records match no counted fault", where, rec_wait.size()));
+      if (check_records && rec_exp.size() != 0)
+        error($sformatf(
+              "%s: %0d counted faults without an error record, the first cause %0d detail 0x%04h",
+              where,
+              rec_exp.size(),
+              rec_exp[0].cause,
+              rec_exp[0].detail
+              ));
     endfunction
 
     function void check_drained(string where);

@@ -1283,8 +1283,9 @@ module tb_ibuf #(
     final_checks("reservation");
   endtask
 
-  // An idle buffer with slots owned reports a leak, here with packets held behind a column
-  // without row credits.
+  // Released packets that wait for row credits keep the buffer busy by the definition of idle,
+  // so a stalled column must never count a leak, however long it lasts. A true leak (a slot
+  // owned by no packet) cannot be made from the unit's ports, so only this negative check runs.
   task automatic test_leak();
     port_cfg_t c;
     c = default_cfg();
@@ -1292,18 +1293,208 @@ module tb_ibuf #(
     start_test(c);
     set_route(20'h00400, 1'b1, 0, 0, 0, CauseNone);
     row_block[0] = 1'b1;
-    model.leak_allowed = 1'b1;
     use_row_credits();
     fill_held(legal_vc(0), 20);
+    fill_held(legal_vc(1), 9);
     wait_quiet(400, "leak fill", 2'b01);
-    wait_cycles(300);
-    if (model.obs_count[CauseLeak] == 0)
+    if (model.total_used() == 0) model.error("leak: nothing held behind the stalled column");
+    wait_cycles(64 * 40);
+    if (model.obs_count[CauseLeak] != 0 || model.inbuf_leak_records != 0)
       model.error($sformatf(
-                  "no leak reported after 300 idle cycles with %0d slots owned", model.total_used()
+                  "leak counted %0d times (%0d records) while released packets waited for row credits",
+                  model.obs_count[CauseLeak],
+                  model.inbuf_leak_records
                   ));
+    model.check_counts("leak while the column is stalled");
+
+    // Empty and idle is no leak either
     row_block[0] = 1'b0;
-    wait_quiet(400, "leak");
+    wait_quiet(400, "leak drain");
+    wait_cycles(64 * 6);
     final_checks("leak");
+  endtask
+
+  // An open packet that waits for its next flit leaves the buffer idle by the definition of the
+  // leak cause (nothing written, read, released, discarded or walked, and no released packet
+  // queued), so with the open-packet timeout off each such idle period counts one leak.
+  task automatic test_leak_open();
+    port_cfg_t c;
+    pkt_spec_t p;
+    c = default_cfg();
+    c.leak_timeout = 16'd64;
+    c.open_timeout = '0;
+    start_test(c);
+    model.leak_allowed = 1'b1;
+    for (int period = 0; period < 2; period++) begin
+      p = spec(legal_vc(period), DestBase + period, 6);
+      p.sent = 3;
+      enqueue(p);
+      while (queued_flits() != 0) @(posedge clk);
+      wait_cycles(64 * 6);
+      if (model.obs_count[CauseLeak] != period + 1 || model.inbuf_leak_records != period + 1)
+        model.error($sformatf(
+                    "idle period %0d with an open packet: %0d leak counts and %0d records, expected %0d",
+                    period,
+                    model.obs_count[CauseLeak],
+                    model.inbuf_leak_records,
+                    period + 1
+                    ));
+
+      // The rest of the packet ends the idle period
+      stray(legal_vc(period), 3, 1'b1, 1'b0);
+      wait_quiet(400, "leak_open tail");
+      wait_cycles(64 * 4);
+    end
+    if (model.obs_count[CauseLeak] != 2)
+      model.error($sformatf("leak counted %0d times, expected 2", model.obs_count[CauseLeak]));
+    expect_only();
+    expect_released(2);
+    final_checks("leak_open");
+  endtask
+
+  // TRUNCATION BESIDE A RELEASE
+  // A closed packet waits for its route result while the next packet of its VC is open, and a
+  // first flit truncates the open one. The first flit is swept over the cycles around the closed
+  // packet's route result, so that the truncation meets the cycle the result comes in and the
+  // first cycle the packet may be released. The design may move that release by a cycle, so a
+  // truncation on rel_o's own cycle is reported but not required.
+  task automatic test_trunc_release();
+    pkt_spec_t p;
+    int        a;
+    int        runs;
+    int        failed;
+    start_test(default_cfg());
+    a = legal_vc(0);
+    set_route(20'h00600, 1'b0, 0, 0, 0, CauseUnknownDest);
+    runs   = 0;
+    failed = 0;
+    for (int fail = 0; fail < 2; fail++) begin
+      for (int closed_len = 1; closed_len <= 3; closed_len += 2) begin
+        for (int open_sent = 1; open_sent <= 2; open_sent++) begin
+          for (int d = 2; d <= 12; d++) begin
+            p = spec(a, fail ? 20'h00600 : DestBase + 20'(d), closed_len);
+            enqueue(p);
+            p = spec(a, DestBase + 20'h20 + 20'(d), 6);
+            p.sent = open_sent;
+            enqueue(p);
+            p = spec(a, DestBase + 20'h40 + 20'(d), 1 + d % 3);
+            p.delay = d;
+            enqueue(p);
+            wait_quiet(400, "trunc_release");
+            runs++;
+            if (fail) failed++;
+          end
+        end
+      end
+    end
+    expect_only(CauseTruncation, runs, CauseUnknownDest, failed);
+    expect_released(2 * runs - failed);
+    metrics.push_back($sformatf(
+                      "METRIC trunc_release runs=%0d trunc_at_route_result=%0d trunc_after_route_result=%0d trunc_at_release=%0d",
+                      runs,
+                      model.hit_trunc_route,
+                      model.hit_trunc_route_next,
+                      model.hit_trunc_rel
+                      ));
+    if (model.hit_trunc_route == 0)
+      model.error("no truncation in the cycle a closed packet's route result came in");
+    if (model.hit_trunc_route_next == 0)
+      model.error("no truncation in the cycle after a closed packet's route result came in");
+    final_checks("trunc_release");
+  endtask
+
+  // ERROR RECORDS
+  // Every fault the ingress counts presents one record on err_o with its cause and, as detail,
+  // the VC and the low 13 bits of the counted packet's destination (zero for framing). Faults
+  // come in bursts on several VCs so that two counts meet in one cycle.
+  task automatic test_err_records();
+    port_cfg_t        c;
+    pkt_spec_t        p;
+    int               vcs  [4];
+    int               bad;
+    int               vc;
+    int               kind;
+    logic      [19:0] dest;
+    c = default_cfg();
+    c.dest_limit = 20'h01000;
+    c.open_timeout = 16'd60;
+    if (Build == BuildClos) c.legal_vcs = 8'h7F;
+    start_test(c);
+    model.check_records = 1'b1;
+    for (int i = 0; i < 4; i++) vcs[i] = legal_vc(i);
+    bad = illegal_vc();
+    set_route(20'h00A00, 1'b0, 0, 0, 0, CauseUnknownDest);
+    set_route(20'h00A01, 1'b0, 0, 0, 0, CauseTableUncorr);
+    set_route(20'h00A02, 1'b0, 0, 0, 0, CauseBadVc);
+    set_route(20'h00A03, 1'b0, 0, 0, 0, CauseBadTurn);
+
+    // Bursts of mixed faults
+    for (int round = 0; round < 24; round++) begin
+      for (int n = 0; n < 10; n++) begin
+        vc   = vcs[below(4)];
+        dest = 20'h00100 + 20'(below(20'h0E00));
+        kind = below(9);
+        p    = spec(vc, dest, 1 + below(3));
+        case (kind)
+          0: p.bad_check = 1'b1;
+          1: p.poison_at = below(p.len);
+          2: p.vc = bad;
+          3: p.dest = 20'h01001 + 20'(below(20'h7FFF));
+          4: p.dest = 20'h00A00 + 20'(below(4));
+          5: begin
+            p.len  = 10;
+            p.sent = 10;
+          end
+          default: ;
+        endcase
+        if (kind == 6) begin
+          stray(vc, 1 + below(2), 1'b0, 1'b0);
+        end else if (kind == 7) begin
+          // A truncating header that is bad itself counts twice in one cycle
+          p.len  = 5;
+          p.sent = 2;
+          enqueue(p);
+          p = spec(vc, 20'h00100 + 20'(below(20'h0E00)), 2);
+          p.bad_check = below(2);
+          enqueue(p);
+        end else begin
+          enqueue(p);
+        end
+      end
+      wait_quiet(800, "err_records burst");
+    end
+
+    // Open-packet timeout
+    p = spec(vcs[3], 20'h00777, 6);
+    p.sent = 2;
+    enqueue(p);
+    wait_cycles(120);
+
+    // Several open packets at a link-down
+    for (int i = 0; i < 3; i++) begin
+      p = spec(vcs[i], 20'h00300 + 20'(i * 20'h111), 6);
+      p.sent = 3;
+      enqueue(p);
+    end
+    while (queued_flits() != 0) @(posedge clk);
+    wait_cycles(4);
+    link_drv = 1'b0;
+    wait_quiet(800, "err_records link-down");
+    wait_until_ready(200);
+    model.check_counts("err_records after link-down");
+    if (model.count_of(CauseLinkDown) != 3) model.error("link-down did not cut three packets");
+
+    // A clean session afterwards
+    link_on();
+    for (int i = 0; i < 6; i++) enqueue(spec(vcs[i%4], DestBase + 20'(i), 1 + i));
+    wait_quiet(800, "err_records second session");
+    metrics.push_back($sformatf(
+                      "METRIC err_records records=%0d multi_count_cycles=%0d",
+                      model.records_seen,
+                      model.hit_multi_count
+                      ));
+    if (model.hit_multi_count == 0) model.error("no two counts met in one cycle");
+    final_checks("err_records");
   endtask
 
   // SAME-CYCLE HAZARDS
@@ -1480,7 +1671,7 @@ module tb_ibuf #(
     end
   endtask
 
-  task automatic test_random(bit sessions);
+  task automatic test_random(bit sessions, bit records = 1'b0);
     port_cfg_t        c;
     pkt_spec_t        p;
     int               legal     [     $];
@@ -1495,6 +1686,7 @@ module tb_ibuf #(
     c.leak_timeout = 16'h1000;
     if (Build == BuildClos) c.legal_vcs = 8'h7F;
     start_test(c);
+    model.check_records = records;
     for (int v = 0; v < NumVcs; v++) begin
       if (vc_legal(Build, cfg_drv, v)) legal.push_back(v);
       after_lost[v] = 1'b0;
@@ -1659,6 +1851,10 @@ module tb_ibuf #(
       "random_sessions":  test_random(1'b1);
       "reservation":      test_reservation();
       "leak":             test_leak();
+      "leak_open":        test_leak_open();
+      "trunc_release":    test_trunc_release();
+      "err_records":      test_err_records();
+      "random_records":   test_random(1'b0, 1'b1);
       "hazards":          test_hazards();
       "latency":          test_latency();
       "reset_mid":        test_reset_mid();

@@ -147,7 +147,9 @@ def run(args):
     for row in rows:
         work = os.path.join("build", "mutants", row["id"])
         shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+        os.makedirs(work)
+        # The copy is the committed tree, so that work in progress never reaches a mutant.
+        subprocess.run(f"git archive HEAD | tar -x -C {work}", shell=True, check=True)
         if not apply(row, work):
             print(f"{row['id']} GONE     line no longer matches, {row['file']}:{row['line']}")
             survivors += 1

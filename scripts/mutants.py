@@ -13,7 +13,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
 # Fault operators, tried in this order on a drawn line.
 OPERATORS = [
@@ -140,7 +140,7 @@ def apply(row, root):
 
 def run(args):
     rows = [r for r in load() if (not args.units or r["unit"] in args.units)
-            and (not args.ids or r["id"] in args.ids)]
+            and (not args.ids or r["id"] in args.ids) and not r.get("waiver")]
     if not rows:
         sys.exit("no mutants selected")
     survivors = 0

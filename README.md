@@ -61,14 +61,69 @@ The test command is `make ci`, which runs three targets:
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` on the radix-64 tile and the radix-4 router, and slang on the radix-64 router, in both builds. Waivers are in `lint/verilator.vlt`, each with its reason |
-| `make test` | Builds the testbench per configuration and runs `dv/tests.list` |
-| `make elab` | Yosys reads the design and fails on latches, combinational loops, undriven or multiply driven nets and initial values |
+| `make test` | Builds one testbench binary per configuration and runs `dv/tests.list`: the router tests at radix 4 and 16 and the unit testbenches of the input buffer with the ingress checker, the route unit, and the switch with the output port |
+| `make elab` | Yosys reads the radix-64 tile, the radix-64 top with the tile as a black box, and the whole radix-4 router, and fails on latches, combinational loops, undriven or multiply driven nets and initial values |
 
-Tools: Verilator 5, slang, Yosys with `read_slang`, Python 3. `.ci/run`
-installs what is missing and runs `make ci`.
+Other targets, outside CI:
+
+| Target | What it does |
+| --- | --- |
+| `make accept` | The radix-64 runs in `dv/accept.list` |
+| `make synth` | Radix-64 synthesis on ASAP7 in the OpenROAD flow (one tile, and the glue with every tile a black box), timed in OpenSTA at 400 MHz at the slow corner. Needs `FLOW_HOME` |
+| `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the committed tree and runs its test |
+
+`ONLY=<regex>` selects tests by `config/test/seed`, for example
+`make test ONLY='^df2x2/random'`. Tools: Verilator 5, slang, Yosys with
+`read_slang`, Python 3, and for `make synth` the OpenROAD flow with ASAP7.
+`.ci/run` installs what is missing and runs `make ci`.
 
 ## Measured results
 
-Results are filled in from the runs named in each row.
+Every figure below names the make target that measured it. Targets are the
+requirements' figures.
+
+| Figure | Target | Measured | Where |
+| --- | --- | --- | --- |
+| Zero-load latency, header in to header out, 1 / 5 / 9 flits | at most 24 cycles | 17 / 17 / 20 cycles at radix 4 and 16, both builds | `make test` (`latency`) |
+| Accepted throughput, uniform random, 1/5/9 mix, full load | at least 80% of port rate | 93.2% dragonfly, 96.9% Clos at radix 16 (5,000 cycles after 1,000 of warm-up) | `make test` (`throughput`) |
+| The same with all traffic on one VC | reported | 88.6% at radix 16, both builds | `make test` (`throughput_1vc`) |
+| Stuck output, first discard after the last credit | timeout + 64 = 320 cycles | 297 cycles at radix 16 (seen by APB polling, about 8 cycles of resolution) | `make test` (`stuck_output`) |
+| Stuck output, worst change of the other outputs' rate | at most 5% | 0.7% at radix 16 | `make test` (`stuck_output`) |
+| Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
+| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | tile +132 ps; router −590 ps dragonfly, −482 ps Clos (first run, before the global configuration was registered at each tile) | `make synth` |
+| Tile size at radix 64 | none set | 292,000 cells and 78 RAM macros (switch 121,000, input buffer 66,000, output 39,000, route 34,000, ingress 24,000, CSR 7,000) | `make synth` |
+
+The radix-64 acceptance runs (`make accept`) have not completed yet, so the
+throughput at radix 64 over 20,000 cycles is not measured.
 
 ## Known issues
+
+- The radix-64 acceptance runs of `make accept` have not been completed. A
+  flat Verilator build of the radix-64 testbench needs more memory than the
+  machine had free, and the build with the tile as a hierarchical block was
+  still running at the time of writing.
+- `make synth` misses 400 MHz at the router level on its first run, by 590 ps
+  (dragonfly) and 482 ps (Clos). Every failing path started at the global
+  configuration register in the CSR block, which drove all 64 tiles from one
+  net into logic before the first register in each tile. The configuration is
+  now registered at the CSR block and again at each tile. The second run had
+  not finished at the time of writing.
+- The tile is far larger than the architecture's estimate of about 30,000
+  cells for a radix-16 tile. The switch alone is 121,000 cells at radix 64,
+  mostly sideband and head registers of the row buffers. `make pnr` is not
+  written yet.
+- After a link-down, a port's `ready_o` can wait for the watchdog to drain
+  packets of its own input that are queued in a row buffer VC behind packets
+  for the down output. With `WDOG_TIMEOUT` at 0 such a port would not become
+  ready again.
+- The APB tree has no time-out, so an access that no tile answers would hang.
+- The ingress keeps four error records waiting for the log slot, and under a
+  burst of faults it drops further records silently. The counters stay exact.
+- Verilator `-Wall` runs on the radix-64 tile and the radix-4 router rather
+  than on the flat radix-64 router, which takes over 8 minutes and 6 GB.
+- Not built or run yet: SymbiYosys proofs, coverage, `make pnr`, gate-level
+  simulation, use case 2 at one fault in 500 per class at radix 64 (the
+  `faults` test injects 8% at radix 4 and 16), use case 4 (adaptive routing
+  against adaptivity forced off), the Clos up-port balance at full load
+  (DR-10), a top-level overrun and reservation-boundary test, LOG_LOST at
+  the top, and a check that `ready_o` stays low until port reset is cleared.

@@ -183,9 +183,8 @@ not yet written.
      - high
      - The port reset bit resets to 1, so ready_o stays low until software has
        loaded and committed the tables and cleared it.
-     - Partly: router tests ``csr`` and ``reset`` read the reset value of
-       ``CTRL``. A check that ``ready_o`` stays low until the bit is
-       cleared is not yet written
+     - Router test ``ready_gate``: no ``ready_o`` and no link for 500 cycles
+       after reset, until the tables are loaded and port reset is cleared
    * - R2-4
      - A packet loses its tail and the open-packet timeout counts it. Its VC
        is in discard-to-last, so the next good packet on that VC is dropped

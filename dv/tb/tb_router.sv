@@ -586,6 +586,29 @@ module tb_router #(
     drain_and_check();
   endtask
 
+  // Ports leave reset in port reset, so no link can come up before the tables are loaded.
+  task automatic test_ready_gate();
+    build_env(1'b1);
+    reset_router();
+    for (int p = 0; p < NumPorts; p++) rx_agents[p].want_up = 1'b1;
+    for (int n = 0; n < 500; n++) begin
+      @(negedge clk);
+      if (ready != '0 || link_up != '0) begin
+        dv_error($sformatf(
+                 "cycle %0d before configuration: ready %b link_up %b", cycle, ready, link_up));
+        break;
+      end
+    end
+    configure_router();
+    bring_up();
+    for (int p = 0; p < NumPorts; p++) begin
+      okr_packet pkt;
+      pkt = random_packet(p, 5);
+      if (pkt != null) send_and_wait(pkt);
+    end
+    drain_and_check();
+  endtask
+
   // Uniform random traffic, mixed lengths, valid gaps and random credit return at the sinks.
   // With stop_cycle set, the traffic ends there even if packets remain to be made.
   task automatic random_traffic(int unsigned per_port, longint unsigned stop_cycle);
@@ -1938,6 +1961,7 @@ module tb_router #(
       "ecc_inject": test_ecc_inject();
       "irq": test_irq();
       "port_reset": test_port_reset();
+      "ready_gate": test_ready_gate();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

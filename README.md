@@ -125,5 +125,5 @@ throughput at radix 64 over 20,000 cycles is not measured.
   simulation, use case 2 at one fault in 500 per class at radix 64 (the
   `faults` test injects 8% at radix 4 and 16), use case 4 (adaptive routing
   against adaptivity forced off), the Clos up-port balance at full load
-  (DR-10), a top-level overrun and reservation-boundary test, LOG_LOST at
-  the top, and a check that `ready_o` stays low until port reset is cleared.
+  (DR-10), a top-level overrun and reservation-boundary test and LOG_LOST at
+  the top.

@@ -69,7 +69,7 @@ Other targets, outside CI:
 | Target | What it does |
 | --- | --- |
 | `make accept` | The radix-64 runs in `dv/accept.list` |
-| `make synth` | Radix-64 synthesis on ASAP7 in the OpenROAD flow (one tile, and the glue with every tile a black box), timed in OpenSTA at 400 MHz at the slow corner. Needs `FLOW_HOME` |
+| `make synth` | Radix-64 synthesis on ASAP7 in the OpenROAD flow (one tile, and the glue with every tile a black box), timed in OpenSTA at 400 MHz at the slow corner. The tile is timed from its netlist, and the router with 64 instances of the tile's timing model, because 64 tile netlists would need about 64 GB in OpenSTA. Needs `FLOW_HOME` |
 | `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the committed tree and runs its test |
 
 `ONLY=<regex>` selects tests by `config/test/seed`, for example
@@ -90,8 +90,8 @@ requirements' figures.
 | Stuck output, first discard after the last credit | timeout + 64 = 320 cycles | 297 cycles at radix 16 (seen by APB polling, about 8 cycles of resolution) | `make test` (`stuck_output`) |
 | Stuck output, worst change of the other outputs' rate | at most 5% | 0.7% at radix 16 | `make test` (`stuck_output`) |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
-| Worst setup slack at 400 MHz, slow corner, before placement | 0 ps or more | tile +132 ps; router −590 ps dragonfly, −482 ps Clos (first run, before the global configuration was registered at each tile) | `make synth` |
-| Tile size at radix 64 | none set | 292,000 cells and 78 RAM macros (switch 121,000, input buffer 66,000, output 39,000, route 34,000, ingress 24,000, CSR 7,000) | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty yet | `make synth` |
+| Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` |
 
 The radix-64 acceptance runs (`make accept`) have not completed yet, so the
 throughput at radix 64 over 20,000 cycles is not measured.
@@ -102,12 +102,12 @@ throughput at radix 64 over 20,000 cycles is not measured.
   flat Verilator build of the radix-64 testbench needs more memory than the
   machine had free, and the build with the tile as a hierarchical block was
   still running at the time of writing.
-- `make synth` misses 400 MHz at the router level on its first run, by 590 ps
-  (dragonfly) and 482 ps (Clos). Every failing path started at the global
-  configuration register in the CSR block, which drove all 64 tiles from one
-  net into logic before the first register in each tile. The configuration is
-  now registered at the CSR block and again at each tile. The second run had
-  not finished at the time of writing.
+- `make synth` met 400 MHz only on its second run. The first run missed by
+  590 ps (dragonfly) and 482 ps (Clos), because the global configuration
+  register drove all 64 tiles from one net into logic before the first
+  register of each tile. The configuration is now registered at the CSR block
+  and again at each tile. The figures are from synthesis without wire delays
+  or clock uncertainty, so layout will take some of the margin.
 - The tile is far larger than the architecture's estimate of about 30,000
   cells for a radix-16 tile. The switch alone is 121,000 cells at radix 64,
   mostly sideband and head registers of the row buffers. `make pnr` is not

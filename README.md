@@ -98,6 +98,23 @@ throughput at radix 64 over 20,000 cycles is not measured.
 
 ## Known issues
 
+Failing tests, kept in `dv/tests.list` with the `xfail` mark so that CI
+reports them without failing:
+
+- `swout_df` and `swout_clos` `tx_link_down` and `random_sessions`: the tx
+  sends a flit in the first cycle that `link_up_i` is low, because its gate
+  uses the registered link state, and the next packet of that VC can then
+  be lost without a count.
+- `swout_df` and `swout_clos` `credit_starve`, and `swout_clos` `random` seed
+  2: 1-flit packets on other VCs take every shared credit as it returns, so
+  a 9-flit packet never starts and the watchdog drains a healthy port.
+- `swout_df` and `swout_clos` `drain_idle_vc`, and `swout_clos`
+  `random_stalls`: a VC that entered drain with nothing outstanding never
+  gets a credit back, so its drain never ends without software.
+
+Other known issues:
+
+
 - The radix-64 acceptance runs of `make accept` have not been completed. A
   flat Verilator build of the radix-64 testbench needs more memory than the
   machine had free, and the build with the tile as a hierarchical block was

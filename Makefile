@@ -51,8 +51,11 @@ clean:
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy and run against its test.
+MUTANT_UNITS ?=
 mutants:
-	python3 scripts/mutants.py run --jobs $(JOBS)
+	python3 scripts/mutants.py run --jobs 2 --parallel $$(( $(JOBS) / 2 )) \
+	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+
 # SYNTH
 # The radix-64 router is synthesized in the OpenROAD flow on ASAP7 as one tile, with its
 # units kept as modules, and as the glue with every tile a black box. OpenSTA then times

@@ -5,6 +5,7 @@ The faults are deliberate test bugs. Each is applied to a copy of the repository
 never to the product.
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -138,43 +139,40 @@ def apply(row, root):
     return True
 
 
+def run_one(row, jobs):
+    work = os.path.join("build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    # The copy is the committed tree, so that work in progress never reaches a mutant.
+    subprocess.run(f"git archive HEAD | tar -x -C {work}", shell=True, check=True)
+    if not apply(row, work):
+        return row, "GONE    ", False
+    result = subprocess.run(["python3", "scripts/run_tests.py", "--out", "build/test",
+                             "--only", row["test"], "--jobs", str(jobs), "--timeout", "900"],
+                            cwd=work, capture_output=True, text=True)
+    text = result.stdout
+    # A wall-clock time-out is no kill. The testbench's cycle watchdog reports a failure.
+    fails = [l for l in text.splitlines() if l.startswith("FAIL ")]
+    if " tests, " not in text:
+        return row, "NORUN   ", False
+    if "BUILD FAILED" in text:
+        return row, "NOBUILD ", False
+    if any("time-out" not in l and "build failed" not in l for l in fails):
+        return row, "KILLED  ", True
+    return row, "SURVIVED", False
+
+
 def run(args):
     rows = [r for r in load() if (not args.units or r["unit"] in args.units)
             and (not args.ids or r["id"] in args.ids) and not r.get("waiver")]
     if not rows:
         sys.exit("no mutants selected")
     survivors = 0
-    for row in rows:
-        work = os.path.join("build", "mutants", row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        os.makedirs(work)
-        # The copy is the committed tree, so that work in progress never reaches a mutant.
-        subprocess.run(f"git archive HEAD | tar -x -C {work}", shell=True, check=True)
-        if not apply(row, work):
-            print(f"{row['id']} GONE     line no longer matches, {row['file']}:{row['line']}")
-            survivors += 1
-            continue
-        result = subprocess.run(["python3", "scripts/run_tests.py", "--out", "build/test",
-                                 "--only", row["test"], "--jobs", str(args.jobs),
-                                 "--timeout", "900"],
-                                cwd=work, capture_output=True, text=True)
-        text = result.stdout
-        # A wall-clock time-out is no kill. The testbench's cycle watchdog reports a failure.
-        fails = [l for l in text.splitlines() if l.startswith("FAIL ")]
-        killed = any("time-out" not in l and "build failed" not in l for l in fails)
-        if " tests, " not in text:
-            status = "NORUN   "
-            survivors += 1
-        elif "BUILD FAILED" in text:
-            status = "NOBUILD "
-            survivors += 1
-        elif killed:
-            status = "KILLED  "
-        else:
-            status = "SURVIVED"
-            survivors += 1
-        print(f"{row['id']} {status} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}",
-              flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+        for row, status, killed in pool.map(lambda r: run_one(r, args.jobs), rows):
+            survivors += 0 if killed else 1
+            print(f"{row['id']} {status} {row['file']}:{row['line']}  {row['old']}  ->  "
+                  f"{row['new']}", flush=True)
     print(f"{len(rows)} mutants, {survivors} not killed")
     return 1 if survivors else 0
 
@@ -191,6 +189,7 @@ def main():
     r.add_argument("--units", nargs="*")
     r.add_argument("--ids", nargs="*")
     r.add_argument("--jobs", type=int, default=2)
+    r.add_argument("--parallel", type=int, default=4)
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

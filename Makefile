@@ -9,7 +9,11 @@ ONLY       ?=
 
 .PHONY: ci lint test accept elab mutants synth clean
 
+# The output unit's mutants join CI once its surviving mutant has a test (see the README).
+CI_MUTANT_UNITS := ingress inbuf route switch csr
+
 ci: lint test elab
+	$(MAKE) mutants MUTANT_UNITS="$(CI_MUTANT_UNITS)"
 
 # LINT
 # Verilator takes many minutes on the flat radix-64 router, so it checks the radix-64 tile and the

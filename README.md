@@ -56,7 +56,9 @@ Two builds ship from one parameter: dragonfly and folded Clos.
 
 ## Use
 
-The test command is `make ci`, which runs three targets:
+The test command is `make ci`. It runs the three targets below, then the
+mutants of the units whose share has joined CI (ingress, input buffer, route,
+switch and CSR):
 
 | Target | What it does |
 | --- | --- |
@@ -91,6 +93,7 @@ requirements' figures.
 | Stuck output, worst change of the other outputs' rate | at most 5% | 0.7% at radix 16 | `make test` (`stuck_output`) |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty yet | `make synth` |
+| Deliberate test bugs caught | every mutant not waived | 29 of 30 drawn are killed, M24 survives, M16 is waived | `make mutants` |
 | Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` |
 
 The radix-64 acceptance runs (`make accept`) have not completed yet, so the
@@ -114,6 +117,15 @@ reports them without failing:
 
 Other known issues:
 
+- Mutant M24 (`okr_col_buf`, the drain arbiter's pointer never advances)
+  survives the switch and output tests, which never drain two VCs of one
+  column buffer at once under load. The output unit's mutants stay out of CI
+  until a test for it exists. M16 is waived in the table with its reason.
+- A fix for the three output port cases above exists but has not landed,
+  because with it the router test `clos2x2` `random` seed 3 drains 25 good
+  packets at port 0. That cause was not found in time.
+- `clos2x2` `random` seed 4, which is not in the list, ends without a result
+  line, so it counts as a failure. Its cause has not been looked at.
 
 - The radix-64 acceptance runs of `make accept` have not been completed. A
   flat Verilator build of the radix-64 testbench needs more memory than the

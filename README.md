@@ -93,7 +93,7 @@ requirements' figures.
 | Stuck output, worst change of the other outputs' rate | at most 5% | 0.7% at radix 16 | `make test` (`stuck_output`) |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty yet | `make synth` |
-| Deliberate test bugs caught | every mutant not waived | 29 of 30 drawn are killed, M24 survives, M16 is waived | `make mutants` |
+| Deliberate test bugs caught | every mutant not waived | 28 of 30 drawn are killed, M24 survives, M16 is waived | `make mutants` |
 | Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` |
 
 The radix-64 acceptance runs (`make accept`) have not completed yet, so the

@@ -48,6 +48,24 @@ package okr_pkg;
   localparam int unsigned CodeW = EntryW + EccW;
   localparam int unsigned RouteLatency = 5;
 
+  // Hamming positions of the entry's data bits, skipping the powers of two
+  localparam logic [EccW-2:0] SecdedDataPos[EntryW] = '{
+      5'd3,
+      5'd5,
+      5'd6,
+      5'd7,
+      5'd9,
+      5'd10,
+      5'd11,
+      5'd12,
+      5'd13,
+      5'd14,
+      5'd15,
+      5'd17,
+      5'd18,
+      5'd19
+  };
+
   // CSR
   localparam int unsigned CsrAddrW = 18;  // byte address within the router
   localparam int unsigned CsrDataW = 32;

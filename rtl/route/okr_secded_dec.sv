@@ -10,23 +10,7 @@ module okr_secded_dec (
 
   localparam int unsigned HammingW = EccW - 1;
 
-  // Same positions as the encoder
-  localparam logic [HammingW-1:0] DataPos[EntryW] = '{
-      5'd3,
-      5'd5,
-      5'd6,
-      5'd7,
-      5'd9,
-      5'd10,
-      5'd11,
-      5'd12,
-      5'd13,
-      5'd14,
-      5'd15,
-      5'd17,
-      5'd18,
-      5'd19
-  };
+  localparam logic [HammingW-1:0] DataPos[EntryW] = SecdedDataPos;
   localparam logic [HammingW-1:0] LastPos = 5'd19;
 
   logic [EntryW-1:0] data;

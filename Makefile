@@ -6,6 +6,7 @@ BUILD_NAME_1 := clos
 RTL_F      := -f rtl/okr_common.f -f rtl/okr_router.f
 JOBS       ?= $(shell nproc)
 ONLY       ?=
+SEEDS      ?=
 
 .PHONY: ci lint test accept elab mutants synth clean
 
@@ -32,7 +33,8 @@ lint:
 
 # TEST
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)')
+	python3 scripts/run_tests.py --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)') \
+	  $(if $(SEEDS),--seeds $(SEEDS))
 
 # ACCEPT
 # The acceptance runs at radix 64. Each build takes a long time, so it runs outside CI.

@@ -24,7 +24,7 @@ CONFIGS = {
 }
 
 
-def read_list(path, only):
+def read_list(path, only, seeds):
     tests = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -41,6 +41,12 @@ def read_list(path, only):
             if only and not re.search(only, f"{test['config']}/{test['name']}/{test['seed']}"):
                 continue
             tests.append(test)
+    # A seed range replaces the listed seeds of each selected test, for seed sweeps.
+    if seeds:
+        first, _, last = seeds.partition("-")
+        names = sorted({(t["config"], t["name"]) for t in tests})
+        tests = [{"config": c, "name": n, "seed": s, "xfail": False}
+                 for c, n in names for s in range(int(first), int(last or first) + 1)]
     return tests
 
 
@@ -99,9 +105,10 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--seeds", default="", help="seed range such as 1-50")
     args = parser.parse_args()
 
-    tests = read_list(args.list, args.only)
+    tests = read_list(args.list, args.only, args.seeds)
     if not tests:
         sys.exit("no tests selected")
     configs = sorted({t["config"] for t in tests})

@@ -330,6 +330,37 @@ Other counted events:
        released packet waiting in a queue, so an output that is merely
        stalled is not a leak. One count per idle period
 
+Error log
+---------
+
+Software learns where faults happen from the error log, a FIFO of 16 records
+read through ``LOG_DATA``. Each record carries the port, the cause and a
+detail field. A record is written for:
+
+* every count of causes 1 to 14 and 18 to 20, with the cause of the count;
+* every lookup that reads a table entry with a double-bit error, with cause
+  11 and the table and index as detail. Its packet, if it reached its tail
+  intact, is counted once as cause 11 and writes a second record.
+
+Causes 15 to 17 are counted but write no record. We call the records written
+this way logged events.
+
+A record travels from its unit through a one-record slot in its port's tile
+to the log, which takes one record per cycle from the ports, round robin. A
+record that finds no room at any step is dropped and counted in
+``LOG_LOST``. The rule that verification can check is:
+
+* records read from ``LOG_DATA``, plus ``LOG_COUNT``, plus ``LOG_LOST``,
+  equal the logged events since reset.
+
+It holds once ``NumPorts + 16`` cycles have passed without a logged event,
+because a record can be on its way that long. ``LOG_LOST`` saturates at
+0xFFFFFFFF and then stays there until it is written, so the rule stops
+holding once it saturates. A write clears ``LOG_LOST``, and records lost in
+the cycle of the write are counted after it. Software that wants the rule to
+hold after a clear writes ``LOG_LOST`` only while nothing is being logged.
+Bit 31 of ``IRQ_STATUS`` is set in every cycle in which a record is lost.
+
 Reset
 -----
 
@@ -446,7 +477,7 @@ Global registers
      - ``LOG_LOST``
      - RW
      - 0
-     - Records lost. Any write clears it
+     - Records lost on their way to the log, saturating. Any write clears it
    * - 0x100 + 4k
      - ``ROLES0`` to ``3``
      - RW
@@ -582,6 +613,8 @@ Requests that meet
 * ``IRQ_STATUS`` set and W1C clear of the same bit in the same cycle. The set
   wins.
 * ``LOG_DATA`` pop and a new record in the same cycle. Both happen.
+* ``LOG_LOST`` write and a lost record in the same cycle. The record is
+  counted after the clear.
 * Port reset written while packets are in flight. The rx drops from the next
   cycle. A packet that the tx has started continues to its tail as a discard,
   and every later packet is discarded whole.

@@ -314,6 +314,35 @@ port reset. Ending at link-up matters when a link stays down longer than the
 timeout, because after link-up nothing is outstanding and no credit could
 ever come back to end it.
 
+CSR block and error log
+-----------------------
+
+The APB slave sits in the CSR block at the top. Global registers are answered
+there. A per-port or table access goes out as one request, registered at the
+CSR block and again in every tile, and the addressed tile answers. The
+answers of all tiles are merged with OR and registered once at the top, so a
+tile that does not answer must drive zero. APB has one access in flight, so
+the tree never holds two requests.
+
+Error records follow a fixed path, and every step that cannot take a record
+counts it as lost instead:
+
+* the ingress queues up to four records, because it can find a fault on the
+  rx flit and on a discard in one cycle. A record that finds the queue full
+  is lost;
+* the input buffer reports one record per cycle, and any other fault of that
+  cycle is lost;
+* each tile merges the records of its four units into one slot, round robin,
+  and every record that finds the slot taken is lost;
+* the error log takes one slot per cycle, round robin over the ports, and a
+  record that finds the 16-entry FIFO full is lost.
+
+Each record carries a small lost count beside it (``err_rec_t.lost``). A tile
+adds its units' counts to the records its slot refused and sends the sum to
+the CSR block every cycle. The CSR block adds the sums of all ports in two
+registered steps (groups of eight ports, then the groups) before the
+saturating add into ``LOG_LOST``, to keep that add alone in its cycle.
+
 Budgets
 -------
 

@@ -4,17 +4,17 @@ module okr_err_log #(
     parameter int unsigned Depth = 16,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  okr_pkg::log_rec_t [         NumPorts-1:0] log_i,
-    output logic              [         NumPorts-1:0] log_pop_o,
-    input  logic              [         NumPorts-1:0] log_lost_i,
-    input  logic                                      read_pop_i,
-    output okr_pkg::log_rec_t                         head_o,
-    output logic              [           CountW-1:0] count_o,
-    input  logic                                      lost_clear_i,
-    output logic              [okr_pkg::CounterW-1:0] lost_o,
-    output logic                                      lost_event_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  okr_pkg::log_rec_t   [         NumPorts-1:0] log_i,
+    output logic                [         NumPorts-1:0] log_pop_o,
+    input  okr_pkg::tile_lost_t [         NumPorts-1:0] log_lost_i,
+    input  logic                                        read_pop_i,
+    output okr_pkg::log_rec_t                           head_o,
+    output logic                [           CountW-1:0] count_o,
+    input  logic                                        lost_clear_i,
+    output logic                [okr_pkg::CounterW-1:0] lost_o,
+    output logic                                        lost_event_o
 );
 
   import okr_pkg::*;
@@ -22,11 +22,18 @@ module okr_err_log #(
   `include "okr_assert.svh"
 
   localparam int unsigned PtrW = $clog2(Depth);
-  localparam int unsigned LostIncW = $clog2(NumPorts + 2);
+  localparam int unsigned GroupPorts = (NumPorts < 8) ? NumPorts : 8;
+  localparam int unsigned NumGroups = NumPorts / GroupPorts;
+  localparam int unsigned GroupSumW = TileLostW + $clog2(GroupPorts + 1);
+  localparam int unsigned LostIncW = GroupSumW + $clog2(NumGroups + 1) + 1;
 
   // The pointers wrap by overflow.
   if ((Depth & (Depth - 1)) != 0) begin : g_depth_check
     $error("okr_err_log: Depth must be a power of two");
+  end
+
+  if (NumPorts % GroupPorts != 0) begin : g_group_check
+    $error("okr_err_log: NumPorts must be a multiple of the group size");
   end
 
   typedef struct packed {
@@ -149,16 +156,30 @@ module okr_err_log #(
   assign count_o = count_q;
 
   // LOST RECORDS
-  // The popcount is registered before the saturating add to keep the add alone in its cycle.
-  logic [LostIncW-1:0] lost_inc;
-  logic [LostIncW-1:0] lost_inc_q;
-  logic [CounterW-1:0] lost_q;
-  logic [  CounterW:0] lost_sum;
+  // The tiles' lost counts are summed in two registered steps, groups of eight ports and then
+  // the groups, so that the saturating add has its cycle to itself. A clear keeps the losses
+  // arriving in its cycle, because dropping them would break the record balance.
+  logic [NumGroups-1:0][GroupSumW-1:0] group_sum;
+  logic [NumGroups-1:0][GroupSumW-1:0] group_sum_q;
+  logic                                dropped_q;
+  logic [ LostIncW-1:0]                lost_inc;
+  logic [ LostIncW-1:0]                lost_inc_q;
+  logic [ CounterW-1:0]                lost_q;
+  logic [   CounterW:0]                lost_sum;
 
   always_comb begin
-    lost_inc = LostIncW'(dropped);
-    for (int p = 0; p < NumPorts; p++) begin
-      lost_inc = lost_inc + LostIncW'(log_lost_i[p]);
+    for (int g = 0; g < NumGroups; g++) begin
+      group_sum[g] = '0;
+      for (int p = 0; p < GroupPorts; p++) begin
+        group_sum[g] = group_sum[g] + GroupSumW'(log_lost_i[g*GroupPorts+p]);
+      end
+    end
+  end
+
+  always_comb begin
+    lost_inc = LostIncW'(dropped_q);
+    for (int g = 0; g < NumGroups; g++) begin
+      lost_inc = lost_inc + LostIncW'(group_sum_q[g]);
     end
   end
 
@@ -166,12 +187,16 @@ module okr_err_log #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lost_inc_q <= '0;
-      lost_q     <= '0;
+      group_sum_q <= '0;
+      dropped_q   <= 1'b0;
+      lost_inc_q  <= '0;
+      lost_q      <= '0;
     end else begin
-      lost_inc_q <= lost_inc;
+      group_sum_q <= group_sum;
+      dropped_q   <= dropped;
+      lost_inc_q  <= lost_inc;
       if (lost_clear_i) begin
-        lost_q <= '0;
+        lost_q <= CounterW'(lost_inc_q);
       end else if (lost_sum[CounterW]) begin
         lost_q <= '1;
       end else begin

@@ -16,7 +16,7 @@ module okr_port_csr (
     input  logic                  [    okr_pkg::CodeW-1:0] tbl_rd_data_i,
     output okr_pkg::log_rec_t                              log_o,
     input  logic                                           log_pop_i,
-    output logic                                           log_lost_o,
+    output okr_pkg::tile_lost_t                            log_lost_o,
     output logic                  [okr_pkg::NumCauses-1:0] cause_seen_o
 );
 
@@ -27,7 +27,6 @@ module okr_port_csr (
   // CONSTANTS
   localparam int unsigned NumErrSources = 4;
   localparam int unsigned NumTraffic = 4;
-  localparam int unsigned LostPendingW = 8;
   localparam int unsigned WordW = 6;
   localparam logic [31:0] DrainClearMask = (32'd1 << NumVcs) - 32'd1;
 
@@ -404,20 +403,19 @@ module okr_port_csr (
 
   // ERROR RECORD SLOT
   // Records of the four units are merged round robin into one slot. Records that find the
-  // slot full or lose the merge are counted and reported as lost, one pulse per cycle.
-  err_rec_t [NumErrSources-1:0] err_q;
-  logic     [NumErrSources-1:0] err_request;
-  logic     [NumErrSources-1:0] err_grant;
-  logic                         err_any;
-  logic                         slot_free;
-  logic                         take;
-  err_rec_t                     winner;
-  log_rec_t                     log_q;
-  log_rec_t                     log_d;
-  logic     [              2:0] lost_now;
-  logic     [   LostPendingW:0] lost_total;
-  logic     [ LostPendingW-1:0] lost_pending_q;
-  logic                         lost_pulse_q;
+  // slot full or lose the merge are added to the units' own lost records, and the sum goes
+  // to the error log every cycle.
+  err_rec_t   [NumErrSources-1:0] err_q;
+  logic       [NumErrSources-1:0] err_request;
+  logic       [NumErrSources-1:0] err_grant;
+  logic                           err_any;
+  logic                           slot_free;
+  logic                           take;
+  err_rec_t                       winner;
+  log_rec_t                       log_q;
+  log_rec_t                       log_d;
+  tile_lost_t                     lost_now;
+  tile_lost_t                     lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -472,39 +470,30 @@ module okr_port_csr (
   always_comb begin
     lost_now = '0;
     for (int i = 0; i < NumErrSources; i++) begin
-      lost_now = lost_now + 3'(err_request[i]);
+      lost_now = lost_now + TileLostW'(err_request[i]) + TileLostW'(err_q[i].lost);
     end
-    lost_now   = lost_now - 3'(take);
-    lost_total = (LostPendingW + 1)'(lost_pending_q) + (LostPendingW + 1)'(lost_now);
+    lost_now = lost_now - TileLostW'(take);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      log_q          <= '0;
-      lost_pending_q <= '0;
-      lost_pulse_q   <= 1'b0;
+      log_q  <= '0;
+      lost_q <= '0;
     end else begin
-      log_q        <= log_d;
-      lost_pulse_q <= (lost_total != '0);
-      if (lost_total == '0) begin
-        lost_pending_q <= '0;
-      end else if (lost_total[LostPendingW]) begin
-        lost_pending_q <= '1;
-      end else begin
-        lost_pending_q <= lost_total[LostPendingW-1:0] - 1'b1;
-      end
+      log_q  <= log_d;
+      lost_q <= lost_now;
     end
   end
 
   assign log_o      = log_q;
-  assign log_lost_o = lost_pulse_q;
+  assign log_lost_o = lost_q;
 
   // UNUSED
   // The tile reads its role only. Offsets are word aligned, cause 0 is no cause, and the
   // register bits above DS_CREDITS.ds_shared are reserved.
   logic unused_signals;
   assign unused_signals = ^{gcfg_i, req_q.addr[1:0], events_q.cause[CauseNone], merged[31:25],
-                            winner.valid};
+                            winner.valid, winner.lost};
 
   // ASSERTIONS
   logic table_address_legal;

@@ -537,6 +537,10 @@ module okr_inbuf #(
       err_d.cause  = CauseLeak;
       err_d.detail = DetailW'(occupancy_q);
     end
+
+    // One record per cycle, and the other faults of the cycle are reported as lost
+    err_d.lost = UnitLostW'(double_alloc) + UnitLostW'(double_free[0]) +
+                 UnitLostW'(double_free[1]) + UnitLostW'(leak_fire) - UnitLostW'(err_d.valid);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -409,7 +409,7 @@ module okr_ingress
   // ERROR RECORDS
   // At most two faults are counted in one cycle, one with a discard and one on the rx flit.
   // A short queue spreads their records over later cycles. A record that finds the queue
-  // full is dropped, and its count is kept.
+  // full is dropped and reported as lost in the next cycle.
   err_rec_t err_mem_q[ErrDepth];
   logic [ErrPtrW-1:0] err_wr_q;
   logic [ErrPtrW-1:0] err_rd_q;
@@ -446,6 +446,8 @@ module okr_ingress
       err_count_q <= err_count_q + ErrCountW'(push_disc_rec) + ErrCountW'(push_flit_rec) -
                      ErrCountW'(err_pop);
       err_q <= err_pop ? err_mem_q[err_rd_q] : '0;
+      err_q.lost <= UnitLostW'(disc_rec.valid && !push_disc_rec) +
+                    UnitLostW'(flit_rec.valid && !push_flit_rec);
     end
   end
 

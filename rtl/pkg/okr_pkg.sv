@@ -272,10 +272,15 @@ package okr_pkg;
     logic                     tx_flit;
   } port_events_t;
 
+  localparam int unsigned UnitLostW = 2;
+  localparam int unsigned TileLostW = 5;  // four unit counts plus four refused records
+  typedef logic [TileLostW-1:0] tile_lost_t;
+
   typedef struct packed {
-    logic               valid;
-    cause_e             cause;
-    logic [DetailW-1:0] detail;
+    logic                 valid;
+    cause_e               cause;
+    logic [DetailW-1:0]   detail;
+    logic [UnitLostW-1:0] lost;    // records the unit dropped in this cycle
   } err_rec_t;
 
   typedef struct packed {

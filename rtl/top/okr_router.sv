@@ -53,7 +53,7 @@ module okr_router
   log_rec_t [NumPorts-1:0] tile_log;
   logic [NumPorts-1:0] tile_log_pop;
   logic [NumCauses-1:0] cause_seen_q;
-  logic [NumPorts-1:0] log_lost_q;
+  tile_lost_t [NumPorts-1:0] log_lost_q;
 
   okr_csr #(
       .Build  (Build),
@@ -95,7 +95,7 @@ module okr_router
   /* verilator lint_on UNUSEDSIGNAL */
   csr_rsp_t [NumPorts-1:0] tile_rsp;
   logic [NumPorts-1:0][NumCauses-1:0] tile_cause_seen;
-  logic [NumPorts-1:0] tile_log_lost;
+  tile_lost_t [NumPorts-1:0] tile_log_lost;
 
   for (genvar row = 0; row < NumRows; row++) begin : g_row
     for (genvar col = 0; col < NumCols; col++) begin : g_col

@@ -40,7 +40,7 @@ module okr_tile
     output csr_rsp_t                                             csr_rsp_o,
     output log_rec_t                                             log_o,
     input  logic                                                 log_pop_i,
-    output logic                                                 log_lost_o,
+    output tile_lost_t                                           log_lost_o,
     output logic         [NumCauses-1:0]                         cause_seen_o
 );
 

@@ -389,7 +389,10 @@ written for:
   ``NumPorts`` and a table index beyond the table;
 * a write to a read-only register;
 * a write with ``pprot_i[0]`` clear (unprivileged);
-* a read with ``pstrb_i`` not zero.
+* a read with ``pstrb_i`` not zero;
+* a per-port or table access that no tile answers within 64 cycles. This
+  only happens when a tile has failed, and such a write may still have taken
+  effect.
 
 Read-write registers honour ``pstrb_i``. Counters are 32 bits, saturate at the
 maximum and clear on any write. Reset values not listed are zero.

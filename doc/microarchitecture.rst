@@ -322,7 +322,9 @@ there. A per-port or table access goes out as one request, registered at the
 CSR block and again in every tile, and the addressed tile answers. The
 answers of all tiles are merged with OR and registered once at the top, so a
 tile that does not answer must drive zero. APB has one access in flight, so
-the tree never holds two requests.
+the tree never holds two requests. If no answer comes within 64 cycles, the
+CSR block ends the access with ``pslverr_o``. A mapped access is answered
+after a fixed few cycles, so the time-out only fires when a tile has failed.
 
 Error records follow a fixed path, and every step that cannot take a record
 counts it as lost instead:

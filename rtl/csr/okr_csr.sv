@@ -37,6 +37,8 @@ module okr_csr #(
   localparam int unsigned IrqLostBit = 31;
   localparam int unsigned HoldCycles = 16;
   localparam int unsigned HoldW = $clog2(HoldCycles + 1);
+  localparam int unsigned TreeTimeout = 64;  // cycles, far above the tree's fixed latency
+  localparam int unsigned TreeWaitW = $clog2(TreeTimeout + 1);
   localparam int unsigned LogDepth = 16;
   localparam int unsigned LogCountW = $clog2(LogDepth + 1);
   localparam int unsigned WordW = 10;
@@ -122,6 +124,8 @@ module okr_csr #(
   csr_req_t req_d;
   logic [HoldW-1:0] hold_q;
   logic [HoldW-1:0] hold_d;
+  logic [TreeWaitW-1:0] tree_wait_q;
+  logic [TreeWaitW-1:0] tree_wait_d;
 
   // GLOBAL REGISTERS
   logic table_bank_q;
@@ -270,15 +274,19 @@ module okr_csr #(
   // ACCESS CONTROL
   logic glob_write;
   logic glob_read;
+  logic tree_timeout;
+
+  assign tree_timeout = (state_q == StTree) && (tree_wait_q == TreeWaitW'(TreeTimeout - 1));
 
   always_comb begin
-    state_d    = state_q;
-    pready_d   = 1'b0;
-    pslverr_d  = 1'b0;
-    prdata_d   = '0;
-    req_d      = '0;
-    glob_write = 1'b0;
-    glob_read  = 1'b0;
+    state_d     = state_q;
+    pready_d    = 1'b0;
+    pslverr_d   = 1'b0;
+    prdata_d    = '0;
+    req_d       = '0;
+    glob_write  = 1'b0;
+    glob_read   = 1'b0;
+    tree_wait_d = '0;
 
     unique case (state_q)
       StIdle: begin
@@ -304,11 +312,17 @@ module okr_csr #(
           end
         end
       end
+      // An access that no tile answers ends with an error rather than holding the bus.
       StTree: begin
+        tree_wait_d = tree_wait_q + 1'b1;
         if (rsp_i.valid) begin
           pready_d  = 1'b1;
           pslverr_d = rsp_i.err;
           prdata_d  = rsp_i.err ? '0 : rsp_i.rdata;
+          state_d   = StIdle;
+        end else if (tree_timeout) begin
+          pready_d  = 1'b1;
+          pslverr_d = 1'b1;
           state_d   = StIdle;
         end
       end
@@ -386,6 +400,7 @@ module okr_csr #(
       prdata_q      <= '0;
       req_q         <= '0;
       hold_q        <= '0;
+      tree_wait_q   <= '0;
       table_bank_q  <= 1'b0;
       route_ctrl_q  <= '{adaptive_en: 1'b1, default: '0};
       coord_q       <= '0;
@@ -406,6 +421,7 @@ module okr_csr #(
       prdata_q      <= prdata_d;
       req_q         <= req_d;
       hold_q        <= hold_d;
+      tree_wait_q   <= tree_wait_d;
       table_bank_q  <= table_bank_d;
       route_ctrl_q  <= route_ctrl_d;
       coord_q       <= coord_d;
@@ -504,7 +520,7 @@ module okr_csr #(
       outstanding_q <= 1'b0;
     end else if (req_o.valid) begin
       outstanding_q <= 1'b1;
-    end else if (rsp_i.valid) begin
+    end else if (rsp_i.valid || tree_timeout) begin
       outstanding_q <= 1'b0;
     end
   end

@@ -229,6 +229,16 @@ At link-up the tx credit state returns to its reset values. The flit driven
 on ``tx_flit_o`` in the cycle ``link_up_i`` falls is lost by the link layer
 and still counted as sent, because the tx pins are registered.
 
+A released packet of the port's own input can wait in a row buffer VC behind
+packets for the port's own output, which cannot move while its link is down.
+``ready_o`` then rises only after the stuck-output watchdog has drained that
+output, which takes up to ``WDOG_TIMEOUT`` plus the drain of the waiting
+packets. With ``WDOG_TIMEOUT`` at 0 nothing drains the output, so the port
+stays not ready. Software recovers such a port by setting port reset, which
+discards the packets waiting for its output, and clearing it again. We keep
+this rather than discard at every link-down, because a short outage of a
+link must not cost the packets that wait for it.
+
 A credit return from the downstream beyond what is outstanding on that VC is
 clipped and counted as excess credit. This includes a return on a VC with
 nothing outstanding.

@@ -143,11 +143,9 @@ Other known issues:
   written yet.
 - After a link-down, a port's `ready_o` can wait for the watchdog to drain
   packets of its own input that are queued in a row buffer VC behind packets
-  for the down output. With `WDOG_TIMEOUT` at 0 such a port would not become
-  ready again.
-- The APB tree has no time-out, so an access that no tile answers would hang.
-- The ingress keeps four error records waiting for the log slot, and under a
-  burst of faults it drops further records silently. The counters stay exact.
+  for the down output. With `WDOG_TIMEOUT` at 0 such a port stays not ready
+  until software sets and clears its port reset, as the interface notes
+  (Credits and link sessions) specify. No test covers that recovery yet.
 - Verilator `-Wall` runs on the radix-64 tile and the radix-4 router rather
   than on the flat radix-64 router, which takes over 8 minutes and 6 GB.
 - Not built or run yet: SymbiYosys proofs, coverage, `make pnr`, gate-level

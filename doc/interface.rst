@@ -496,7 +496,8 @@ Global registers
      - RW
      - 0
      - Port p's role at ``ROLES[p / 16]`` bits [2 (p % 16) + 1 : 2 (p % 16)]:
-       0 terminal or down, 1 local, 2 global, 3 up
+       0 terminal or down, 1 local, 2 global, 3 up. The bits of ports at or
+       above ``NumPorts`` read as zero
 
 Per-port registers
 ~~~~~~~~~~~~~~~~~~

@@ -21,6 +21,8 @@ CONFIGS = {
     "route_clos": ("tb_route", "dv/unit/route/route.f", 1, 4, 4),
     "swout_df": ("tb_swout", "dv/unit/swout/swout.f", 0, 4, 4),
     "swout_clos": ("tb_swout", "dv/unit/swout/swout.f", 1, 4, 4),
+    "regs_df": ("tb_regs", "dv/unit/regs/regs.f", 0, 2, 2),
+    "regs_clos": ("tb_regs", "dv/unit/regs/regs.f", 1, 4, 4),
 }
 
 

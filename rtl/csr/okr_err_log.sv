@@ -215,6 +215,7 @@ module okr_err_log #(
   `OKR_ASSERT(fifo_no_underflow_a, pop |-> !empty)
   `OKR_ASSERT(fifo_count_range_a, count_q <= CountW'(Depth))
   `OKR_ASSERT(drop_only_when_full_a, dropped |-> full && !pop)
+  `OKR_ASSERT(lost_never_falls_a, !$past(lost_clear_i) |-> lost_q >= $past(lost_q))
   `OKR_ASSERT_KNOWN(pop_known_a, log_pop_o)
 
 endmodule

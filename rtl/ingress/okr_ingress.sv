@@ -408,8 +408,8 @@ module okr_ingress
 
   // ERROR RECORDS
   // At most two faults are counted in one cycle, one with a discard and one on the rx flit.
-  // A short queue spreads their records over later cycles. A record that finds the queue
-  // full is dropped and reported as lost in the next cycle.
+  // A short queue spreads their records over later cycles. The queue pops every cycle, so a
+  // discard record always finds room, and a flit record that finds none is reported as lost.
   err_rec_t err_mem_q[ErrDepth];
   logic [ErrPtrW-1:0] err_wr_q;
   logic [ErrPtrW-1:0] err_rd_q;
@@ -446,8 +446,7 @@ module okr_ingress
       err_count_q <= err_count_q + ErrCountW'(push_disc_rec) + ErrCountW'(push_flit_rec) -
                      ErrCountW'(err_pop);
       err_q <= err_pop ? err_mem_q[err_rd_q] : '0;
-      err_q.lost <= UnitLostW'(disc_rec.valid && !push_disc_rec) +
-                    UnitLostW'(flit_rec.valid && !push_flit_rec);
+      err_q.lost <= UnitLostW'(flit_rec.valid && !push_flit_rec);
     end
   end
 
@@ -463,6 +462,7 @@ module okr_ingress
   `OKR_ASSERT(write_in_session_a, wr_o.valid |-> session_now)
   `OKR_ASSERT(no_credit_outside_session_a, rx_credit_o.valid |-> rx_session_o)
   `OKR_ASSERT(route_req_on_header_a, route_req_o.valid |-> wr_o.valid && wr_o.first)
+  `OKR_ASSERT(disc_rec_kept_a, disc_rec.valid |-> push_disc_rec)
   `OKR_ASSERT(ready_not_in_port_reset_a, ready_o |-> !$past(cfg_i.port_reset))
   `OKR_ASSERT(idle_when_ready_outside_session_a,
               ready_o && !session_q && !link_up_q |-> acct_empty && !order_busy)

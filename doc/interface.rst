@@ -207,9 +207,13 @@ reserve and shared sizes are per-port registers with reset values 9 and 184.
 A session starts when ``link_up_i`` is seen high while ``ready_o`` is high, and
 ends when ``link_up_i`` falls or port reset is set. The link layer must bring
 a link up only while both ends are ready, and take it down when either end
-drops ready. ``ready_o`` is high when the router is out of reset, the port is
+drops ready. ``ready_o`` rises when the router is out of reset, the port is
 not in port reset, its input buffer holds nothing of the previous session,
-and no tx discard is in the middle of a packet.
+and no tx discard is in the middle of a packet. Once high, it stays high
+until port reset is set or a session that has started ends. A watchdog drain
+that starts while the link is down does not take it away. At the end of a
+session ``ready_o`` falls two cycles after ``link_up_i`` and stays low for at
+least one cycle, even with an empty buffer.
 
 Within a session the credits are exact:
 

@@ -86,8 +86,12 @@ module okr_ingress
   assign session_start = armed_q && link_up_q && ready_q && !cfg_i.port_reset;
   assign session_now = (session_q || session_start) && link_up_q && !cfg_i.port_reset;
   assign session_end = session_q && !session_now;
-  assign ready_d = !cfg_i.port_reset &&
-                   (session_now || (ibuf_empty_i && !tx_discard_busy_i && !order_busy));
+
+  // Ready rises outside a session only from the cycle after the session ends, when a tx
+  // discard started by the link-down is visible. It then holds until a session or port reset,
+  // because a watchdog drain that starts later discards whole packets and leaves no stub.
+  assign ready_d = !cfg_i.port_reset && (session_now || (!session_q && (ready_q ||
+                   (ibuf_empty_i && !tx_discard_busy_i && !order_busy))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -464,6 +468,7 @@ module okr_ingress
   `OKR_ASSERT(route_req_on_header_a, route_req_o.valid |-> wr_o.valid && wr_o.first)
   `OKR_ASSERT(disc_rec_kept_a, disc_rec.valid |-> push_disc_rec)
   `OKR_ASSERT(ready_not_in_port_reset_a, ready_o |-> !$past(cfg_i.port_reset))
+  `OKR_ASSERT(ready_holds_a, ready_q && !session_q && !cfg_i.port_reset |=> ready_q)
   `OKR_ASSERT(idle_when_ready_outside_session_a,
               ready_o && !session_q && !link_up_q |-> acct_empty && !order_busy)
   `OKR_ASSERT_KNOWN(ready_known_a, ready_o)

@@ -207,9 +207,13 @@ reserve and shared sizes are per-port registers with reset values 9 and 184.
 A session starts when ``link_up_i`` is seen high while ``ready_o`` is high, and
 ends when ``link_up_i`` falls or port reset is set. The link layer must bring
 a link up only while both ends are ready, and take it down when either end
-drops ready. ``ready_o`` is high when the router is out of reset, the port is
+drops ready. ``ready_o`` rises when the router is out of reset, the port is
 not in port reset, its input buffer holds nothing of the previous session,
-and no tx discard is in the middle of a packet.
+and no tx discard is in the middle of a packet. Once high, it stays high
+until port reset is set or a session that has started ends. A watchdog drain
+that starts while the link is down does not take it away. At the end of a
+session ``ready_o`` falls two cycles after ``link_up_i`` and stays low for at
+least one cycle, even with an empty buffer.
 
 Within a session the credits are exact:
 
@@ -228,6 +232,16 @@ of a packet in progress, counts it, and sends nothing until the next link-up.
 At link-up the tx credit state returns to its reset values. The flit driven
 on ``tx_flit_o`` in the cycle ``link_up_i`` falls is lost by the link layer
 and still counted as sent, because the tx pins are registered.
+
+A released packet of the port's own input can wait in a row buffer VC behind
+packets for the port's own output, which cannot move while its link is down.
+``ready_o`` then rises only after the stuck-output watchdog has drained that
+output, which takes up to ``WDOG_TIMEOUT`` plus the drain of the waiting
+packets. With ``WDOG_TIMEOUT`` at 0 nothing drains the output, so the port
+stays not ready. Software recovers such a port by setting port reset, which
+discards the packets waiting for its output, and clearing it again. We keep
+this rather than discard at every link-down, because a short outage of a
+link must not cost the packets that wait for it.
 
 A credit return from the downstream beyond what is outstanding on that VC is
 clipped and counted as excess credit. This includes a return on a VC with
@@ -330,6 +344,37 @@ Other counted events:
        released packet waiting in a queue, so an output that is merely
        stalled is not a leak. One count per idle period
 
+Error log
+---------
+
+Software learns where faults happen from the error log, a FIFO of 16 records
+read through ``LOG_DATA``. Each record carries the port, the cause and a
+detail field. A record is written for:
+
+* every count of causes 1 to 14 and 18 to 20, with the cause of the count;
+* every lookup that reads a table entry with a double-bit error, with cause
+  11 and the table and index as detail. Its packet, if it reached its tail
+  intact, is counted once as cause 11 and writes a second record.
+
+Causes 15 to 17 are counted but write no record. We call the records written
+this way logged events.
+
+A record travels from its unit through a one-record slot in its port's tile
+to the log, which takes one record per cycle from the ports, round robin. A
+record that finds no room at any step is dropped and counted in
+``LOG_LOST``. The rule that verification can check is:
+
+* records read from ``LOG_DATA``, plus ``LOG_COUNT``, plus ``LOG_LOST``,
+  equal the logged events since reset.
+
+It holds once ``NumPorts + 16`` cycles have passed without a logged event,
+because a record can be on its way that long. ``LOG_LOST`` saturates at
+0xFFFFFFFF and then stays there until it is written, so the rule stops
+holding once it saturates. A write clears ``LOG_LOST``, and records lost in
+the cycle of the write are counted after it. Software that wants the rule to
+hold after a clear writes ``LOG_LOST`` only while nothing is being logged.
+Bit 31 of ``IRQ_STATUS`` is set in every cycle in which a record is lost.
+
 Reset
 -----
 
@@ -358,7 +403,10 @@ written for:
   ``NumPorts`` and a table index beyond the table;
 * a write to a read-only register;
 * a write with ``pprot_i[0]`` clear (unprivileged);
-* a read with ``pstrb_i`` not zero.
+* a read with ``pstrb_i`` not zero;
+* a per-port or table access that no tile answers within 64 cycles. This
+  only happens when a tile has failed, and such a write may still have taken
+  effect.
 
 Read-write registers honour ``pstrb_i``. Counters are 32 bits, saturate at the
 maximum and clear on any write. Reset values not listed are zero.
@@ -446,13 +494,14 @@ Global registers
      - ``LOG_LOST``
      - RW
      - 0
-     - Records lost. Any write clears it
+     - Records lost on their way to the log, saturating. Any write clears it
    * - 0x100 + 4k
      - ``ROLES0`` to ``3``
      - RW
      - 0
      - Port p's role at ``ROLES[p / 16]`` bits [2 (p % 16) + 1 : 2 (p % 16)]:
-       0 terminal or down, 1 local, 2 global, 3 up
+       0 terminal or down, 1 local, 2 global, 3 up. The bits of ports at or
+       above ``NumPorts`` read as zero
 
 Per-port registers
 ~~~~~~~~~~~~~~~~~~
@@ -582,6 +631,8 @@ Requests that meet
 * ``IRQ_STATUS`` set and W1C clear of the same bit in the same cycle. The set
   wins.
 * ``LOG_DATA`` pop and a new record in the same cycle. Both happen.
+* ``LOG_LOST`` write and a lost record in the same cycle. The record is
+  counted after the clear.
 * Port reset written while packets are in flight. The rx drops from the next
   cycle. A packet that the tx has started continues to its tail as a discard,
   and every later packet is discarded whole.

@@ -99,7 +99,9 @@ defined in ``okr_pkg``.
      - logic
      - Level interrupt
 
-All outputs are driven from registers.
+All outputs are driven from registers, except that ``tx_flit_o.valid`` is
+also gated by ``link_up_i`` in the same cycle, so that no flit leaves while
+the link is down.
 
 Packets
 -------
@@ -225,9 +227,10 @@ packet (one link-down count each) and lets released packets drain through the
 router without credit. ``ready_o`` rises again when the buffer is empty. Flits
 received outside a session are ignored. At link-down the tx discards the rest
 of a packet in progress, counts it, and sends nothing until the next link-up.
-At link-up the tx credit state returns to its reset values. The flit driven
-on ``tx_flit_o`` in the cycle ``link_up_i`` falls is lost by the link layer
-and still counted as sent, because the tx pins are registered.
+At link-up the tx credit state returns to its reset values. A packet that
+had started but sent nothing when the link fell is not lost. It starts again
+in the next session against the new credits for its whole length. ``TX_FLITS``
+and ``TX_PKTS`` count what actually left at the pins.
 
 A credit return from the downstream beyond what is outstanding on that VC is
 clipped and counted as excess credit. This includes a return on a VC with
@@ -293,6 +296,10 @@ its tail intact.
 A first flit on a VC that is discarding the rest of a bad packet ends the
 discard and starts a new packet, which gets every check. After an open-packet
 timeout the VC discards until the next first flit, without further counts.
+
+Packets are delivered in order per input, input VC, output and output VC.
+Packets from one input on different input VCs may leave in the order their
+tails arrived.
 
 Other counted events:
 

@@ -286,14 +286,22 @@ take turns.
 
 The downstream credit state keeps an outstanding count per VC. A VC uses its
 reserve first and the shared pool beyond it, and a packet starts only when
-its whole length fits. The reserve and shared sizes must not change during a
+its whole length fits. The shared pool has one waiter at a time. A start
+that does not fit its VC's unused reserve plus the free shared credits makes
+its VC the waiter (round robin among such VCs), and while a waiter exists
+every other VC starts only packets that fit its own unused reserve. Without
+this rule, 1-flit packets on other VCs would take each shared credit as it
+returns, and a 9-flit packet on a slow port would wait until the watchdog
+drained it. The reserve and shared sizes must not change during a
 session. A return beyond the outstanding count is clipped and logged with
 the outstanding count, the VC and the returned count in the detail field.
 
 At link-down a packet with at least one flit sent has the rest of it
-discarded and counted once as tx link down. A packet that has started but
-sent nothing keeps its claim and starts again against the new session's
-credits. Packets that have not started wait for the link, and the watchdog
+discarded and counted once as tx link down. Up to three flits that were read
+for the link but not yet sent wait in a small tx queue, whose head is the
+output register. A packet that has started but sent nothing stays there and
+starts again against the new session's credits before anything else is
+sent. Packets that have not started wait for the link, and the watchdog
 drains them if the link stays down. In port reset every packet that reaches
 the head is discarded whole and counted as tx port reset, including one
 that had already started.
@@ -303,14 +311,17 @@ Stuck-output watchdog
 
 Each output VC has a progress timer. It runs while the VC has credits
 outstanding, owns a packet or has one waiting, and it restarts on every
-credit return on that VC. At ``WDOG_TIMEOUT`` the VC enters drain. A packet
+credit return on that VC. While the VC has nothing outstanding, a return on
+any VC of the port also restarts it, because such a VC waits only for the
+shared pool and no credit can come back on it. At ``WDOG_TIMEOUT`` the VC enters drain. A packet
 that has started finishes, because its credits were reserved. After that
 every column buffer discards whole packets of that VC in parallel, one packet
 start per column buffer per cycle, and credits them internally. Drain works
 only at packet boundaries, because each column-buffer VC keeps a
 discard-to-tail state, so no stub is left at a column head. Drain ends on a
-credit return on the VC, on a write to ``DRAIN_CLEAR``, at link-up and at
-port reset. Ending at link-up matters when a link stays down longer than the
+credit return on the VC, on a credit return on any VC of the port while the
+draining VC has nothing outstanding (its wait was for the shared pool), on a
+write to ``DRAIN_CLEAR``, at link-up and at port reset. Ending at link-up matters when a link stays down longer than the
 timeout, because after link-up nothing is outstanding and no credit could
 ever come back to end it.
 

@@ -642,7 +642,10 @@ module tb_router #(
               tx_agents[p].policy = CreditRate;
               tx_agents[p].rate_period = rng.range(2, 6);
             end
-            default: tx_agents[p].policy = CreditStop;
+            // A sink never stops for two windows in a row, so that no stall reaches the
+            // watchdog timeout, which would drain good packets as the specification allows.
+            default:
+            tx_agents[p].policy = (tx_agents[p].policy == CreditStop) ? CreditImmediate : CreditStop;
           endcase
         end
         next_policy = cycle + rng.range(100, 300);

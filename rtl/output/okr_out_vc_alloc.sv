@@ -14,7 +14,14 @@ module okr_out_vc_alloc #(
     input logic link_fall_i,
     input logic port_reset_i,
     input logic drain_i,
+    input logic hold_i,  // the tx queue replays a packet, no start here
+    input logic hdr_queued_i,  // a first flit of this VC is read and not yet sent
+    input logic kill_i,  // the tx queue dropped a first flit of this VC that was not sent
     input logic [AvailW-1:0] avail_i,
+    input logic [AvailW-1:0] reserve_i,
+    input logic shared_ok_i,  // this VC may take shared credits
+    output logic start_want_o,
+    output logic start_short_o,  // the candidate does not fit the credits left
     output logic start_req_o,
     output logic [okr_pkg::LenW-1:0] start_len_o,
     input logic start_grant_i,
@@ -23,12 +30,12 @@ module okr_out_vc_alloc #(
     output logic [RowIdxW-1:0] row_o,
     output logic first_o,
     output logic last_o,
+    output logic [okr_pkg::LenW-1:0] left_o,
     input logic link_grant_i,
     input logic disc_grant_i,
     output logic idle_o,
     output logic owned_o,
     output logic disc_busy_o,
-    output logic link_down_cnt_o,
     output logic port_reset_cnt_o,
     output logic drain_cnt_o
 );
@@ -43,7 +50,7 @@ module okr_out_vc_alloc #(
     logic [RowIdxW-1:0] row;
     logic [LenW-1:0]    left;     // flits still to read
     logic               started;  // downstream credits taken
-    logic               sent;     // a flit went to the link
+    logic               issued;   // a flit went to the tx queue
     logic               disc;     // rest is read out and dropped
   } head_t;
 
@@ -69,29 +76,28 @@ module okr_out_vc_alloc #(
   next_t next_d;
 
   // SESSION, PORT RESET AND DRAIN
-  // Port reset turns the head into a discard even after it started, so the rest of a
-  // packet in progress is dropped. Link-down does that only once a flit has gone out,
-  // and an unsent started packet gives its credits back to the old session.
+  // Port reset turns the head into a discard even after it started. At link-down a head
+  // whose first flit was sent is cut, and the tx queue counts it. A head whose first flit
+  // still waits in the tx queue keeps its start, because the queue starts it again against
+  // the new session's credits. A head with nothing read gives its credits back to the old
+  // session. A packet counts at port reset here only if the tx queue holds none of it.
   logic  conv_port_reset;
-  logic  conv_link_down;
   logic  conv_drain;
 
   always_comb begin
     head_c          = head_q;
     next_c          = next_q;
     conv_port_reset = 1'b0;
-    conv_link_down  = 1'b0;
     conv_drain      = 1'b0;
     if (head_q.valid && !head_q.disc) begin
       if (port_reset_i) begin
         head_c.disc     = 1'b1;
         head_c.started  = 1'b0;
-        conv_port_reset = 1'b1;
-      end else if (link_fall_i && head_q.started && head_q.sent) begin
+        conv_port_reset = !head_q.issued;
+      end else if (head_q.issued && (kill_i || (link_fall_i && !hdr_queued_i))) begin
         head_c.disc    = 1'b1;
         head_c.started = 1'b0;
-        conv_link_down = 1'b1;
-      end else if (link_fall_i) begin
+      end else if (link_fall_i && !head_q.issued) begin
         head_c.started = 1'b0;
       end else if (drain_i && !head_q.started) begin
         head_c.disc = 1'b1;
@@ -174,9 +180,19 @@ module okr_out_vc_alloc #(
     end
   end
 
-  assign start_req_o = cand_valid && active_i && !drain_i && (AvailW'(cand_len) <= avail_i);
-  assign start_len_o = cand_len;
-  assign start       = start_req_o && start_grant_i;
+  // While another VC waits for the shared pool, this one starts only within its reserve.
+  logic want;
+  logic fits_all;
+  logic fits_reserve;
+
+  assign want          = cand_valid && active_i && !drain_i && !hold_i;
+  assign fits_all      = AvailW'(cand_len) <= avail_i;
+  assign fits_reserve  = AvailW'(cand_len) <= reserve_i;
+  assign start_want_o  = want;
+  assign start_short_o = want && !fits_all;
+  assign start_req_o   = want && (fits_reserve || (shared_ok_i && fits_all));
+  assign start_len_o   = cand_len;
+  assign start         = start_req_o && start_grant_i;
 
   // NEXT STATE
   logic read;
@@ -193,7 +209,7 @@ module okr_out_vc_alloc #(
         head_d.row     = pick_row;
         head_d.left    = pick_len;
         head_d.started = start && (cand_sel == CandNewHead);
-        head_d.sent    = 1'b0;
+        head_d.issued  = 1'b0;
         head_d.disc    = 1'b0;
       end else begin
         next_d.valid   = 1'b1;
@@ -215,12 +231,12 @@ module okr_out_vc_alloc #(
         head_d.row     = next_d.row;
         head_d.left    = next_d.len;
         head_d.started = next_d.started;
-        head_d.sent    = 1'b0;
+        head_d.issued  = 1'b0;
         head_d.disc    = 1'b0;
         next_d         = '0;
       end else begin
-        head_d.left = head_c.left - 1'b1;
-        head_d.sent = head_c.sent || link_grant_i;
+        head_d.left   = head_c.left - 1'b1;
+        head_d.issued = head_c.issued || link_grant_i;
       end
     end
   end
@@ -237,8 +253,9 @@ module okr_out_vc_alloc #(
 
   // READ REQUESTS
   assign row_o            = head_q.row;
-  assign first_o          = !head_q.sent;
+  assign first_o          = !head_q.issued;
   assign last_o           = (head_q.left == LenW'(1));
+  assign left_o           = head_q.left;
   assign link_req_o       = head_q.valid && head_q.started && active_i && flit_rdy_i[head_q.row];
   assign disc_req_o       = head_q.valid && head_q.disc && flit_rdy_i[head_q.row];
 
@@ -246,7 +263,6 @@ module okr_out_vc_alloc #(
   assign idle_o           = !head_q.valid && !next_q.valid;
   assign owned_o          = head_q.valid;
   assign disc_busy_o      = head_q.valid && head_q.disc;
-  assign link_down_cnt_o  = conv_link_down;
   assign port_reset_cnt_o = conv_port_reset;
   assign drain_cnt_o      = conv_drain;
 
@@ -260,5 +276,8 @@ module okr_out_vc_alloc #(
   `OKR_ASSERT(disc_grant_req_a, disc_grant_i |-> disc_req_o)
   `OKR_ASSERT(start_grant_req_a, start_grant_i |-> start_req_o)
   `OKR_ASSERT(claim_onehot_a, $onehot0(claim_o))
+  `OKR_ASSERT(issued_started_a, head_q.valid && head_q.issued && !head_q.disc |-> head_q.started)
+  `OKR_ASSERT(hold_no_start_a, hold_i |-> !start_req_o)
+  `OKR_ASSERT(reserve_in_avail_a, active_i |-> reserve_i <= avail_i)
 
 endmodule

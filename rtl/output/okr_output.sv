@@ -99,22 +99,35 @@ module okr_output #(
   end
 
   // OUTPUT VC ALLOCATION
+  logic [NumVcs-1:0]                        alloc_req;
+  logic [NumVcs-1:0][   LenW-1:0]           alloc_len;
+  logic [NumVcs-1:0]                        alloc_grant;
+  logic [NumVcs-1:0]                        start_want;
+  logic [NumVcs-1:0]                        start_short;
+  logic [NumVcs-1:0]                        shared_ok;
   logic [NumVcs-1:0]                        start_req;
   logic [NumVcs-1:0][   LenW-1:0]           start_req_len;
   logic [NumVcs-1:0]                        start_grant;
   logic                                     start_valid;
   logic [NumVcs-1:0][ AvailW-1:0]           avail;
+  logic [NumVcs-1:0][ AvailW-1:0]           reserve;
+  logic                                     tx_hold;
+  logic                                     tx_room;
+  logic [NumVcs-1:0]                        tx_held;
+  logic [NumVcs-1:0]                        hdr_queued;
+  logic [NumVcs-1:0]                        tx_kill;
+  logic [NumVcs-1:0]                        vc_link_req;
   logic [NumVcs-1:0]                        link_req;
   logic [NumVcs-1:0]                        disc_req;
   logic [NumVcs-1:0][RowIdxW-1:0]           vc_row;
   logic [NumVcs-1:0]                        vc_first;
   logic [NumVcs-1:0]                        vc_last;
+  logic [NumVcs-1:0][   LenW-1:0]           vc_left;
   logic [NumVcs-1:0]                        link_grant;
   logic [NumVcs-1:0]                        disc_grant;
   logic [NumVcs-1:0]                        vc_idle;
   logic [NumVcs-1:0]                        vc_owned;
   logic [NumVcs-1:0]                        vc_disc_busy;
-  logic [NumVcs-1:0]                        cnt_link_down;
   logic [NumVcs-1:0]                        cnt_port_reset;
   logic [NumVcs-1:0]                        cnt_drain;
   logic [NumVcs-1:0]                        drain_q;
@@ -149,28 +162,101 @@ module okr_output #(
         .link_fall_i     (link_fall),
         .port_reset_i    (port_reset),
         .drain_i         (drain_q[v]),
+        .hold_i          (tx_hold),
+        .hdr_queued_i    (hdr_queued[v]),
+        .kill_i          (tx_kill[v]),
         .avail_i         (avail[v]),
-        .start_req_o     (start_req[v]),
-        .start_len_o     (start_req_len[v]),
-        .start_grant_i   (start_grant[v]),
-        .link_req_o      (link_req[v]),
+        .reserve_i       (reserve[v]),
+        .shared_ok_i     (shared_ok[v]),
+        .start_want_o    (start_want[v]),
+        .start_short_o   (start_short[v]),
+        .start_req_o     (alloc_req[v]),
+        .start_len_o     (alloc_len[v]),
+        .start_grant_i   (alloc_grant[v]),
+        .link_req_o      (vc_link_req[v]),
         .disc_req_o      (disc_req[v]),
         .row_o           (vc_row[v]),
         .first_o         (vc_first[v]),
         .last_o          (vc_last[v]),
+        .left_o          (vc_left[v]),
         .link_grant_i    (link_grant[v]),
         .disc_grant_i    (disc_grant[v]),
         .idle_o          (vc_idle[v]),
         .owned_o         (vc_owned[v]),
         .disc_busy_o     (vc_disc_busy[v]),
-        .link_down_cnt_o (cnt_link_down[v]),
         .port_reset_cnt_o(cnt_port_reset[v]),
         .drain_cnt_o     (cnt_drain[v])
     );
   end
 
+  // SHARED POOL WAITER
+  // A start that does not fit is made the waiter, round robin among such starts. Until it
+  // starts, every other VC starts only within its own reserve, so the shared pool fills
+  // for the waiter and a long packet cannot be starved by short ones on other VCs.
+  logic              waiter_valid_q;
+  logic [   VcW-1:0] waiter_vc_q;
+  logic [NumVcs-1:0] waiter_pick;
+  logic              waiter_pick_valid;
+  logic [   VcW-1:0] waiter_pick_vc;
+
+  okr_rr_arb #(
+      .N(NumVcs)
+  ) u_waiter_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (start_short),
+      .advance_i(!waiter_valid_q),
+      .grant_o  (waiter_pick),
+      .valid_o  (waiter_pick_valid)
+  );
+
+  always_comb begin
+    waiter_pick_vc = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (waiter_pick[v]) begin
+        waiter_pick_vc = VcW'(v);
+      end
+      shared_ok[v] = !waiter_valid_q || (waiter_vc_q == VcW'(v));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiter_valid_q <= 1'b0;
+      waiter_vc_q    <= '0;
+    end else if (waiter_valid_q) begin
+      if (!start_want[waiter_vc_q] || start_grant[waiter_vc_q]) begin
+        waiter_valid_q <= 1'b0;
+      end
+    end else if (waiter_pick_valid) begin
+      waiter_valid_q <= 1'b1;
+      waiter_vc_q    <= waiter_pick_vc;
+    end
+  end
+
   // PACKET START
-  // One start per cycle, so no two VCs are granted against the same shared credits.
+  // One start per cycle, so no two VCs are granted against the same shared credits. A
+  // packet the tx queue holds from the previous session starts again here. The queue
+  // holds no allocator start meanwhile, so the two never ask for the same VC.
+  logic            replay_req;
+  logic [ VcW-1:0] replay_vc;
+  logic [LenW-1:0] replay_len;
+  logic            replay_grant;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      if (replay_req && (replay_vc == VcW'(v))) begin
+        start_req[v]     = AvailW'(replay_len) <= avail[v];
+        start_req_len[v] = replay_len;
+      end else begin
+        start_req[v]     = alloc_req[v];
+        start_req_len[v] = alloc_len[v];
+      end
+    end
+    alloc_grant  = start_grant & alloc_req;
+    replay_grant = replay_req && start_grant[replay_vc];
+  end
+
   okr_rr_arb #(
       .N(NumVcs)
   ) u_start_arb (
@@ -200,6 +286,7 @@ module okr_output #(
       .ds_reserve_i  (cfg_i.ds_reserve),
       .ds_shared_i   (cfg_i.ds_shared),
       .avail_o       (avail),
+      .reserve_o     (reserve),
       .outstanding_o (outstanding),
       .returned_o    (returned),
       .credits_used_o(credits_used_o),
@@ -212,7 +299,7 @@ module okr_output #(
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      vc_busy[v] = outstanding[v] || vc_owned[v];
+      vc_busy[v] = outstanding[v] || vc_owned[v] || tx_held[v];
       for (int r = 0; r < NumRows; r++) begin
         vc_busy[v] |= buf_waiting[r][v];
       end
@@ -220,14 +307,15 @@ module okr_output #(
   end
 
   okr_tx_wdog u_tx_wdog (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .timeout_i (cfg_i.wdog_timeout),
-      .restart_i (link_rise || port_reset),
-      .clear_i   (cfg_i.drain_clear),
-      .busy_i    (vc_busy),
-      .returned_i(returned),
-      .drain_o   (drain_q)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .timeout_i    (cfg_i.wdog_timeout),
+      .restart_i    (link_rise || port_reset),
+      .clear_i      (cfg_i.drain_clear),
+      .busy_i       (vc_busy),
+      .returned_i   (returned),
+      .outstanding_i(outstanding),
+      .drain_o      (drain_q)
   );
 
   // Column buffers drain a VC in parallel only once its allocator holds no packet.
@@ -235,11 +323,15 @@ module okr_output #(
   assign drain_o  = drain_q;
 
   // LINK ARBITRATION
+  // A read is issued only while the tx queue has room for every flit in flight.
   logic               link_valid;
   logic [    VcW-1:0] link_vc;
   logic [RowIdxW-1:0] link_row;
   logic               link_first;
   logic               link_last;
+  logic [   LenW-1:0] link_len;
+
+  assign link_req = vc_link_req & {NumVcs{tx_room && !tx_hold}};
 
   okr_link_arb #(
       .Build(Build)
@@ -257,12 +349,14 @@ module okr_output #(
     link_row   = '0;
     link_first = 1'b0;
     link_last  = 1'b0;
+    link_len   = '0;
     for (int v = 0; v < NumVcs; v++) begin
       if (link_grant[v]) begin
         link_vc    = VcW'(v);
         link_row   = vc_row[v];
         link_first = vc_first[v];
         link_last  = vc_last[v];
+        link_len   = vc_left[v];
       end
     end
   end
@@ -318,80 +412,95 @@ module okr_output #(
   end
 
   // TX PIPELINE
-  // The grant reads the column buffer, the data is muxed the next cycle and registered.
-  // A flit still in the pipeline when the link drops is discarded. The raw link_up_i
-  // also gates the output register, so that a flit of the old session never leaves
-  // after a one-cycle link-down pulse.
+  // The grant reads the column buffer, the data is muxed the next cycle and goes to the tx
+  // queue, whose head is the output register. A read is live only if link_up_i was high
+  // in the cycle of the grant.
   logic               rd_valid_q;
+  logic               rd_live_q;
   logic [    VcW-1:0] rd_vc_q;
   logic [RowIdxW-1:0] rd_row_q;
   logic               rd_first_q;
   logic               rd_last_q;
+  logic [   LenW-1:0] rd_len_q;
   logic [   RamW-1:0] rd_entry;
-  logic               tx_valid;
-  logic               tail_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
+      rd_live_q  <= 1'b0;
       rd_vc_q    <= '0;
       rd_row_q   <= '0;
       rd_first_q <= 1'b0;
       rd_last_q  <= 1'b0;
+      rd_len_q   <= '0;
     end else begin
       rd_valid_q <= link_valid;
+      rd_live_q  <= link_valid && link_up_i;
       rd_vc_q    <= link_vc;
       rd_row_q   <= link_row;
       rd_first_q <= link_first;
       rd_last_q  <= link_last;
+      rd_len_q   <= link_len;
     end
   end
 
-  assign rd_entry  = rd_data[rd_row_q];
-  assign tx_valid  = rd_valid_q && link_up_q && link_up_i;
-  assign tail_drop = rd_valid_q && !(link_up_q && link_up_i) && rd_last_q;
+  assign rd_entry = rd_data[rd_row_q];
 
-  logic             tx_valid_q;
-  logic             tx_first_q;
-  logic             tx_last_q;
-  logic [  VcW-1:0] tx_vc_q;
-  logic [FlitW-1:0] tx_data_q;
+  // TX QUEUE
+  logic         sent;
+  logic         sent_last;
+  logic [VcW:0] cut_link_down;
+  logic [VcW:0] cut_port_reset;
+  logic         drop_drain;
+  logic         drop_port_reset;
+  logic         queue_busy;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tx_valid_q <= 1'b0;
-      tx_first_q <= 1'b0;
-      tx_last_q  <= 1'b0;
-      tx_vc_q    <= '0;
-    end else begin
-      tx_valid_q <= tx_valid;
-      tx_first_q <= tx_valid && rd_first_q;
-      tx_last_q  <= tx_valid && rd_last_q;
-      tx_vc_q    <= rd_vc_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    tx_data_q <= rd_entry[FlitW-1:0];
-  end
-
-  assign tx_flit_o.valid  = tx_valid_q;
-  assign tx_flit_o.first  = tx_first_q;
-  assign tx_flit_o.last   = tx_last_q;
-  assign tx_flit_o.vc     = tx_vc_q;
-  assign tx_flit_o.poison = 1'b0;
-  assign tx_flit_o.data   = tx_data_q;
+  okr_tx_queue u_tx_queue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .push_i           (rd_valid_q),
+      .push_live_i      (rd_live_q),
+      .push_vc_i        (rd_vc_q),
+      .push_first_i     (rd_first_q),
+      .push_last_i      (rd_last_q),
+      .push_len_i       (rd_len_q),
+      .push_data_i      (rd_entry[FlitW-1:0]),
+      .link_up_i        (link_up_i),
+      .port_reset_i     (port_reset),
+      .active_i         (active),
+      .drain_i          (drain_q),
+      .replay_req_o     (replay_req),
+      .replay_vc_o      (replay_vc),
+      .replay_len_o     (replay_len),
+      .replay_grant_i   (replay_grant),
+      .room_o           (tx_room),
+      .hold_o           (tx_hold),
+      .held_o           (tx_held),
+      .hdr_queued_o     (hdr_queued),
+      .kill_o           (tx_kill),
+      .tx_flit_o        (tx_flit_o),
+      .sent_o           (sent),
+      .sent_last_o      (sent_last),
+      .cut_link_down_o  (cut_link_down),
+      .cut_port_reset_o (cut_port_reset),
+      .drop_drain_o     (drop_drain),
+      .drop_port_reset_o(drop_port_reset),
+      .busy_o           (queue_busy)
+  );
 
   // EVENTS
   localparam int unsigned CntW = $bits(cnt_inc_t);
 
   logic [CntW-1:0] drain_sum;
+  logic [CntW-1:0] port_reset_sum;
 
   always_comb begin
-    drain_sum = CntW'($countones(cnt_drain));
+    drain_sum = CntW'($countones(cnt_drain)) + CntW'(drop_drain);
     for (int r = 0; r < NumRows; r++) begin
       drain_sum = drain_sum + CntW'(drain_start[r]);
     end
+    port_reset_sum = CntW'($countones(cnt_port_reset)) + CntW'(cut_port_reset) +
+        CntW'(drop_port_reset);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -401,10 +510,10 @@ module okr_output #(
       events_o                          <= '0;
       events_o.cause[CauseExcessCredit] <= CntW'(excess);
       events_o.cause[CauseDrain]        <= drain_sum;
-      events_o.cause[CauseTxLinkDown]   <= CntW'($countones(cnt_link_down)) + CntW'(tail_drop);
-      events_o.cause[CauseTxPortReset]  <= CntW'($countones(cnt_port_reset));
-      events_o.tx_flit                  <= tx_valid;
-      events_o.tx_pkt                   <= tx_valid && rd_last_q;
+      events_o.cause[CauseTxLinkDown]   <= CntW'(cut_link_down);
+      events_o.cause[CauseTxPortReset]  <= port_reset_sum;
+      events_o.tx_flit                  <= sent;
+      events_o.tx_pkt                   <= sent_last;
     end
   end
 
@@ -426,7 +535,7 @@ module okr_output #(
     end
   end
 
-  assign tx_discard_busy_o = (|vc_disc_busy) || (|drain_busy);
+  assign tx_discard_busy_o = (|vc_disc_busy) || (|drain_busy) || queue_busy;
 
   // Only the pool sizes, the timeout, port reset and drain clear are used here.
   logic unused_cfg;
@@ -437,14 +546,40 @@ module okr_output #(
                         gcfg_i.df_bias, gcfg_i.inject_mask, gcfg_i.roles};
 
   // ASSERTIONS
+`ifndef OKR_NO_ASSERT
+  logic [AvailW-1:0] grant_len;
+  logic [AvailW-1:0] grant_reserve;
+
+  always_comb begin
+    grant_len     = '0;
+    grant_reserve = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (start_grant[v]) begin
+        grant_len     = AvailW'(start_req_len[v]);
+        grant_reserve = reserve[v];
+      end
+    end
+  end
+
+  `OKR_ASSERT(
+      waiter_pool_a,
+      waiter_valid_q && (|start_grant) && !start_grant[waiter_vc_q] |-> grant_len <= grant_reserve)
+`endif
+
   `OKR_ASSERT(one_start_a, $onehot0(start_grant))
   `OKR_ASSERT(start_active_a, start_valid |-> active)
   `OKR_ASSERT(link_active_a, link_valid |-> active)
   `OKR_ASSERT(poison_low_a, !tx_flit_o.poison)
-  `OKR_ASSERT(drain_count_a, ($countones(cnt_drain) + $countones(drain_start)) <= 15)
+  `OKR_ASSERT(drain_count_a, ($countones(cnt_drain) + $countones(drain_start)
+              + 32'(drop_drain)) <= 15)
   `OKR_ASSERT(tx_marks_a,
               rd_valid_q |-> (rd_entry[FlitW+1] == rd_first_q) && (rd_entry[FlitW] == rd_last_q))
+  `OKR_ASSERT(tx_link_up_a, tx_flit_o.valid |-> link_up_i && $past(link_up_i))
+  `OKR_ASSERT(replay_alone_a, replay_req |-> alloc_req == '0)
   `OKR_ASSERT_KNOWN(tx_valid_known_a, tx_flit_o.valid)
+
+  `OKR_COVER(waiter_c, waiter_valid_q)
+  `OKR_COVER(waiter_blocks_c, |(start_want & ~start_short & ~alloc_req))
 
 `ifndef OKR_NO_ASSERT
   // No interleaving within an output VC on the link. A packet cut by link-down or port
@@ -454,15 +589,14 @@ module okr_output #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tx_open_q <= '0;
-    end else if (!link_up_q || port_reset) begin
+    end else if (!link_up_i || port_reset) begin
       tx_open_q <= '0;
     end else if (tx_flit_o.valid) begin
       tx_open_q[tx_flit_o.vc] <= !tx_flit_o.last;
     end
   end
 
-  `OKR_ASSERT(tx_no_interleave_a,
-              tx_flit_o.valid && link_up_q |-> tx_flit_o.first == !tx_open_q[tx_flit_o.vc])
+  `OKR_ASSERT(tx_no_interleave_a, tx_flit_o.valid |-> tx_flit_o.first == !tx_open_q[tx_flit_o.vc])
 `endif
 
 endmodule

@@ -12,6 +12,7 @@ module okr_tx_credit #(
     input logic [7:0] ds_reserve_i,
     input logic [okr_pkg::OccW-1:0] ds_shared_i,
     output logic [okr_pkg::NumVcs-1:0][AvailW-1:0] avail_o,
+    output logic [okr_pkg::NumVcs-1:0][AvailW-1:0] reserve_o,  // reserve alone
     output logic [okr_pkg::NumVcs-1:0] outstanding_o,
     output logic [okr_pkg::NumVcs-1:0] returned_o,
     output logic [okr_pkg::OccW-1:0] credits_used_o,
@@ -167,11 +168,15 @@ module okr_tx_credit #(
     end
   end
 
+  logic [NumVcs-1:0][AvailW-1:0] reserve_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      avail_q <= '0;
+      avail_q   <= '0;
+      reserve_q <= '0;
     end else begin
-      avail_q <= avail_d;
+      avail_q   <= avail_d;
+      reserve_q <= reserve_free;
     end
   end
 
@@ -183,6 +188,18 @@ module okr_tx_credit #(
         taken = (last_vc_q == VcW'(v)) ? last_len_q : last_shared_q;
       end
       avail_o[v] = (avail_q[v] > taken) ? avail_q[v] - taken : '0;
+    end
+  end
+
+  // Reserve left to each VC, without the shared pool, on the same timing as avail_o
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      logic [AvailW-1:0] own;
+      own = '0;
+      if (last_valid_q && (last_vc_q == VcW'(v))) begin
+        own = last_len_q;
+      end
+      reserve_o[v] = (reserve_q[v] > own) ? reserve_q[v] - own : '0;
     end
   end
 

@@ -225,16 +225,67 @@ Within a session the credits are exact:
 At the end of a session the rx drops its pending credits, discards every open
 packet (one link-down count each) and lets released packets drain through the
 router without credit. ``ready_o`` rises again when the buffer is empty. Flits
-received outside a session are ignored. At link-down the tx discards the rest
-of a packet in progress, counts it, and sends nothing until the next link-up.
-At link-up the tx credit state returns to its reset values. A packet that
-had started but sent nothing when the link fell is not lost. It starts again
-in the next session against the new credits for its whole length. ``TX_FLITS``
-and ``TX_PKTS`` count what actually left at the pins.
+received outside a session are ignored.
 
-A credit return from the downstream beyond what is outstanding on that VC is
-clipped and counted as excess credit. This includes a return on a VC with
-nothing outstanding.
+Transmit
+--------
+
+An output starts a packet on an output VC only when the downstream has credits
+for its whole length. The VC then belongs to that packet until its tail, so
+packets never interleave within an output VC. Flits of different VCs
+interleave on the link, one flit per cycle. The dragonfly build serves the VCs
+with a flit ready round robin. The Clos build uses deficit round robin in flits
+over the four traffic classes, with the quantum of class t from byte t of
+``CLOS_WEIGHTS`` (zero counts as one). A class that runs dry gives up the rest
+of its quantum, and the two VCs of a class take turns.
+
+The tx keeps an outstanding count per VC, which rises by the packet length at
+the start and falls by each credit return. A VC uses its own reserve
+(``DS_CREDITS`` bits 7:0) first, and the shared pool (bits 24:16) is used by
+the sum over VCs of the outstanding count above the reserve. ``DS_CREDITS``
+must not change during a session. At most one packet starts per cycle, round
+robin among the VCs that may start. The shared pool has one waiter at a time:
+
+* A VC whose next packet does not fit its unused reserve plus the free shared
+  credits becomes the waiter, round robin when several do not fit.
+* While a waiter exists, every other VC starts only packets that fit its own
+  unused reserve, so that returned shared credits collect for the waiter.
+* The waiter is released when its packet starts or when the VC stops asking
+  for a start, for example in drain or outside a session.
+
+A credit return beyond what is outstanding on that VC is clipped and counted
+as excess credit. This includes a return on a VC with nothing outstanding. Its
+error record has the outstanding count before the return in detail bits 15:8
+(255 if higher), the VC in bits 6:4 and the returned count in bits 3:0. A
+return with a count of zero, and every return outside a session, is ignored.
+
+``tx_flit_o.valid`` is low in every cycle in which ``link_up_i`` is low. At
+link-down a packet with at least one flit sent has the rest discarded and is
+counted once as tx link down. A packet that had started but sent nothing is
+not lost. It starts again in the next session against the new credits for its
+whole length, before any other packet starts. Such a packet and the packets
+that had not started wait for the link, and the watchdog drains them if the
+link stays down. At link-up the tx credit state returns to its reset values.
+``TX_FLITS`` and ``TX_PKTS`` count what actually left at the pins.
+
+Stuck-output watchdog
+---------------------
+
+Each output VC has a progress timer. It runs while the VC has credits
+outstanding or a packet waiting for it, including while the link is down. It
+restarts on every credit return on that VC, and on a return on any VC of the
+port while the VC has nothing outstanding, because such a VC waits only for
+the shared pool. After ``WDOG_TIMEOUT`` cycles without progress the VC enters
+drain, shown in ``STATUS`` bits 15:8. While a VC drains:
+
+* a packet that had started is still sent, because its credits are taken;
+* every packet of that VC that had not started is discarded whole and counted
+  once as drain;
+* no packet starts on that VC.
+
+Drain ends on progress as defined above, on a write of one to its bit of
+``DRAIN_CLEAR``, at link-up and at port reset. A packet discard that is under
+way finishes at its tail.
 
 Faults at ingress
 -----------------

@@ -268,62 +268,70 @@ Column buffers and output port
 ------------------------------
 
 Each output has eight column buffers, one per source row, each 8 VCs by 8
-flits. For each output VC the next owner is chosen round robin among the
-column buffers whose head starts a packet, without regard to credits. The
-owner starts when the VC is free and the downstream has credits for its whole
-length, and it keeps its claim while it waits, so a 9-flit packet is not
-starved by 1-flit packets. The next owner is chosen while the current tail is
-in flight, so the VC changes hands without an idle cycle. At most one packet
-start per cycle draws on the credit state, so two VCs can never both be
-granted against the same shared credits. The VC stays owned until the tail,
-so packets never interleave within an output VC.
+flits. The rules seen at the pins (start against credits, the shared-pool
+waiter, link arbitration, link-down and the watchdog) are in the interface
+document. This section covers how the output implements them.
 
-The link carries one flit per cycle from the owned VCs with a flit ready,
-round robin in the dragonfly build and deficit round robin in flits, weighted
-by traffic class, in the Clos build. A weight of zero counts as one, a class
-that runs dry gives up the rest of its quantum, and the two VCs of a class
-take turns.
+Each output VC has an allocator with two slots. The head owns the VC, and the
+next slot holds the packet claimed behind it. A claim goes round robin among
+the column buffers whose head starts a packet, without regard to credits, and
+it holds while the packet waits for credits, so a 9-flit packet is not starved
+by 1-flit packets. The next packet may start once the head's tail is the next
+flit to read, so the VC changes hands without an idle cycle.
 
-The downstream credit state keeps an outstanding count per VC. A VC uses its
-reserve first and the shared pool beyond it, and a packet starts only when
-its whole length fits. The shared pool has one waiter at a time. A start
-that does not fit its VC's unused reserve plus the free shared credits makes
-its VC the waiter (round robin among such VCs), and while a waiter exists
-every other VC starts only packets that fit its own unused reserve. Without
-this rule, 1-flit packets on other VCs would take each shared credit as it
-returns, and a 9-flit packet on a slow port would wait until the watchdog
-drained it. The reserve and shared sizes must not change during a
-session. A return beyond the outstanding count is clipped and logged with
-the outstanding count, the VC and the returned count in the detail field.
+All starts of an output pass one round-robin arbiter, so at most one start per
+cycle draws on the credit state. The shared-pool waiter is a register beside
+that arbiter. Without the waiter, 1-flit packets on other VCs would take each
+shared credit as it returns, and a 9-flit packet on a slow port would wait
+until the watchdog drained it. The credit unit registers each start and adds it to the
+outstanding count a cycle later, which keeps the adders off the allocation
+path. Its figure of available credits is a cycle old and corrected for the
+registered start, so a return in the previous cycle only makes it
+conservative.
 
-At link-down a packet with at least one flit sent has the rest of it
-discarded and counted once as tx link down. Up to three flits that were read
-for the link but not yet sent wait in a small tx queue, whose head is the
-output register. A packet that has started but sent nothing stays there and
-starts again against the new session's credits before anything else is
-sent. Packets that have not started wait for the link, and the watchdog
-drains them if the link stays down. In port reset every packet that reaches
-the head is discarded whole and counted as tx port reset, including one
-that had already started.
+The link arbiter grants one flit per cycle among the owned VCs with a flit
+ready. The grant reads the column buffer RAM, the flit is selected in the next
+cycle and written to the tx queue, and the head of the tx queue is the output
+register. The first flit of a packet leaves two cycles after its read.
+
+The tx queue has three entries, which hold the output register and the two
+flits read behind it when the link falls. A read is issued only while the
+second entry is empty. An entry is live while its packet holds credits of the
+current session, and only a live head is sent, in a cycle with ``link_up_i``
+high and port reset clear. In a cycle with ``link_up_i`` low or port reset set,
+every entry loses its live mark, and:
+
+* a packet open at the pins is cut and counted once. The queue drops its later
+  flits up to the next first flit of that VC, and the allocator discards the
+  rest from the column buffer.
+* a first flit that was not sent stays in the queue with its packet length. In
+  the next session it asks the start arbiter for its whole length, and the
+  grant makes it and the flits of its packet behind it live. While such a flit
+  waits, no other packet starts and no flit is read.
+* in port reset, or when its VC drains, such a first flit is dropped instead.
+  Its packet is counted once, as tx port reset or drain, and the allocator
+  discards the rest.
 
 Stuck-output watchdog
 ---------------------
 
-Each output VC has a progress timer. It runs while the VC has credits
-outstanding, owns a packet or has one waiting, and it restarts on every
-credit return on that VC. While the VC has nothing outstanding, a return on
-any VC of the port also restarts it, because such a VC waits only for the
-shared pool and no credit can come back on it. At ``WDOG_TIMEOUT`` the VC enters drain. A packet
-that has started finishes, because its credits were reserved. After that
-every column buffer discards whole packets of that VC in parallel, one packet
-start per column buffer per cycle, and credits them internally. Drain works
-only at packet boundaries, because each column-buffer VC keeps a
-discard-to-tail state, so no stub is left at a column head. Drain ends on a
-credit return on the VC, on a credit return on any VC of the port while the
-draining VC has nothing outstanding (its wait was for the shared pool), on a
-write to ``DRAIN_CLEAR``, at link-up and at port reset. Ending at link-up matters when a link stays down longer than the
-timeout, because after link-up nothing is outstanding and no credit could
-ever come back to end it.
+The watchdog keeps a timer and a drain flag per output VC, with the rules of
+the interface document. A VC counts as busy while it has credits outstanding,
+owns or has claimed a packet, holds a flit in the tx queue, or has a packet
+start at the head of any column buffer. A credit return reaches the watchdog
+one cycle after the pins, and the VC enters drain ``WDOG_TIMEOUT`` + 2 cycles
+after the last return at the pins.
+
+In drain, the allocator turns a head that has not started into a discard and
+counts it. Once the allocator holds no packet, every column buffer discards
+whole packets of that VC in parallel, one packet start per column buffer per
+cycle, and credits them internally. Each column-buffer VC counts the flits it
+still owes to a discard, so drain works only at packet boundaries and leaves
+no stub at a column head.
+
+Ending drain at link-up matters when a link stays down longer than the
+timeout. After link-up nothing is outstanding, so no credit could ever come
+back to end it.
 
 Budgets
 -------

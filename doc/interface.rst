@@ -278,10 +278,10 @@ port while the VC has nothing outstanding, because such a VC waits only for
 the shared pool. After ``WDOG_TIMEOUT`` cycles without progress the VC enters
 drain, shown in ``STATUS`` bits 15:8. While a VC drains:
 
-* a packet that had started is still sent, because its credits are taken;
-* every packet of that VC that had not started is discarded whole and counted
-  once as drain;
-* no packet starts on that VC.
+* A packet that had started is still sent, because its credits are taken.
+* Every packet of that VC that had not started is discarded whole and counted
+  once as drain.
+* No packet starts on that VC.
 
 Drain ends on progress as defined above, on a write of one to its bit of
 ``DRAIN_CLEAR``, at link-up and at port reset. A packet discard that is under

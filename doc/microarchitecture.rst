@@ -295,20 +295,22 @@ cycle and written to the tx queue, and the head of the tx queue is the output
 register. The first flit of a packet leaves two cycles after its read.
 
 The tx queue has three entries, which hold the output register and the two
-flits read behind it when the link falls. A read is issued only while the
+flits read behind it when the link falls. A flit read for the link has already
+left its column buffer and returned its column credit, so a packet that must
+start again keeps its flits here rather than reading them again. A read is issued only while the
 second entry is empty. An entry is live while its packet holds credits of the
 current session, and only a live head is sent, in a cycle with ``link_up_i``
 high and port reset clear. In a cycle with ``link_up_i`` low or port reset set,
 every entry loses its live mark, and:
 
-* a packet open at the pins is cut and counted once. The queue drops its later
+* A packet open at the pins is cut and counted once. The queue drops its later
   flits up to the next first flit of that VC, and the allocator discards the
   rest from the column buffer.
-* a first flit that was not sent stays in the queue with its packet length. In
+* A first flit that was not sent stays in the queue with its packet length. In
   the next session it asks the start arbiter for its whole length, and the
   grant makes it and the flits of its packet behind it live. While such a flit
   waits, no other packet starts and no flit is read.
-* in port reset, or when its VC drains, such a first flit is dropped instead.
+* In port reset, or when its VC drains, such a first flit is dropped instead.
   Its packet is counted once, as tx port reset or drain, and the allocator
   discards the rest.
 

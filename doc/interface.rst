@@ -211,7 +211,9 @@ ends when ``link_up_i`` falls or port reset is set. The link layer must bring
 a link up only while both ends are ready, and take it down when either end
 drops ready. ``ready_o`` is high when the router is out of reset, the port is
 not in port reset, its input buffer holds nothing of the previous session,
-and no tx discard is in the middle of a packet.
+and no packet that the tx began to discard in port reset is still in the
+middle. Outside a session ``ready_o`` does not fall once it has risen, except
+at port reset.
 
 Within a session the credits are exact:
 
@@ -401,7 +403,8 @@ comes up before software has written and committed the route tables and
 cleared the bit. Port reset on one port does not disturb the others. While it
 is set, ``ready_o`` is low, rx flits are dropped without credit and the tx
 discards whole packets that reach it. After it is cleared, ``ready_o`` rises
-once the input buffer is empty and no tx discard is in the middle of a packet.
+once the input buffer is empty and no packet that the tx began to discard in
+port reset is still in the middle.
 
 Registers
 ---------

@@ -108,8 +108,9 @@ legal is credited on the VC number it arrived on, because a neighbor built
 like this router has debited that VC. Only overrun flits go uncredited.
 
 ``ready_o`` follows the session. Outside a session it rises when the port is
-out of port reset, the buffer is empty, the ingress holds no packet and no tx
-discard is in the middle of a packet. Once the link is up it stays high until
+out of port reset, the buffer is empty, the ingress holds no packet and no
+packet that the tx began to discard in port reset is still in the middle. Once
+the link is up it stays high until
 the session ends. A new session starts only after ``link_up_i`` has been seen
 low since the previous one ended. A port reset during a session ends it, and
 its open packets count as link down. A credit is owed for a freed slot only

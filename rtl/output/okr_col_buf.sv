@@ -11,7 +11,6 @@ module okr_col_buf (
     input logic [okr_pkg::NumVcs-1:0] drain_i,
     output logic [okr_pkg::NumVcs-1:0] drain_rdy_o,  // head flit belongs to a drain
     output logic drain_start_o,
-    output logic drain_busy_o,
     output logic [okr_pkg::NumVcs-1:0] waiting_o,
     input logic rd_valid_i,
     input logic [okr_pkg::VcW-1:0] rd_vc_i,
@@ -115,7 +114,6 @@ module okr_col_buf (
   );
 
   assign drain_start_o = drain_any;
-  assign drain_busy_o  = |owed_q;
 
   // POINTERS AND COUNTS
   logic [NumVcs-1:0] claim_any;

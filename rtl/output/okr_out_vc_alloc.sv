@@ -35,7 +35,7 @@ module okr_out_vc_alloc #(
     input logic disc_grant_i,
     output logic idle_o,
     output logic owned_o,
-    output logic disc_busy_o,
+    output logic reset_disc_o,  // a discard begun in port reset has not reached its tail
     output logic port_reset_cnt_o,
     output logic drain_cnt_o
 );
@@ -48,10 +48,11 @@ module okr_out_vc_alloc #(
   typedef struct packed {
     logic               valid;
     logic [RowIdxW-1:0] row;
-    logic [LenW-1:0]    left;     // flits still to read
-    logic               started;  // downstream credits taken
-    logic               issued;   // a flit went to the tx queue
-    logic               disc;     // rest is read out and dropped
+    logic [LenW-1:0]    left;      // flits still to read
+    logic               started;   // downstream credits taken
+    logic               issued;    // a flit went to the tx queue
+    logic               disc;      // rest is read out and dropped
+    logic               by_reset;  // owned while port reset was set
   } head_t;
 
   typedef struct packed {
@@ -103,6 +104,9 @@ module okr_out_vc_alloc #(
         head_c.disc = 1'b1;
         conv_drain  = 1'b1;
       end
+    end
+    if (head_q.valid && port_reset_i) begin
+      head_c.by_reset = 1'b1;
     end
     if (link_fall_i || port_reset_i) begin
       next_c.started = 1'b0;
@@ -205,12 +209,13 @@ module okr_out_vc_alloc #(
 
     if (pick_valid) begin
       if (room_head) begin
-        head_d.valid   = 1'b1;
-        head_d.row     = pick_row;
-        head_d.left    = pick_len;
-        head_d.started = start && (cand_sel == CandNewHead);
-        head_d.issued  = 1'b0;
-        head_d.disc    = 1'b0;
+        head_d.valid    = 1'b1;
+        head_d.row      = pick_row;
+        head_d.left     = pick_len;
+        head_d.started  = start && (cand_sel == CandNewHead);
+        head_d.issued   = 1'b0;
+        head_d.disc     = 1'b0;
+        head_d.by_reset = 1'b0;
       end else begin
         next_d.valid   = 1'b1;
         next_d.row     = pick_row;
@@ -227,13 +232,14 @@ module okr_out_vc_alloc #(
 
     if (read) begin
       if (head_c.left == LenW'(1)) begin
-        head_d.valid   = next_d.valid;
-        head_d.row     = next_d.row;
-        head_d.left    = next_d.len;
-        head_d.started = next_d.started;
-        head_d.issued  = 1'b0;
-        head_d.disc    = 1'b0;
-        next_d         = '0;
+        head_d.valid    = next_d.valid;
+        head_d.row      = next_d.row;
+        head_d.left     = next_d.len;
+        head_d.started  = next_d.started;
+        head_d.issued   = 1'b0;
+        head_d.disc     = 1'b0;
+        head_d.by_reset = 1'b0;
+        next_d          = '0;
       end else begin
         head_d.left   = head_c.left - 1'b1;
         head_d.issued = head_c.issued || link_grant_i;
@@ -262,7 +268,7 @@ module okr_out_vc_alloc #(
   // STATUS AND EVENTS
   assign idle_o           = !head_q.valid && !next_q.valid;
   assign owned_o          = head_q.valid;
-  assign disc_busy_o      = head_q.valid && head_q.disc;
+  assign reset_disc_o     = head_q.valid && head_q.disc && head_q.by_reset;
   assign port_reset_cnt_o = conv_port_reset;
   assign drain_cnt_o      = conv_drain;
 
@@ -278,6 +284,7 @@ module okr_out_vc_alloc #(
   `OKR_ASSERT(claim_onehot_a, $onehot0(claim_o))
   `OKR_ASSERT(issued_started_a, head_q.valid && head_q.issued && !head_q.disc |-> head_q.started)
   `OKR_ASSERT(hold_no_start_a, hold_i |-> !start_req_o)
+  `OKR_ASSERT(by_reset_disc_a, head_q.valid && head_q.by_reset |-> head_q.disc)
   `OKR_ASSERT(reserve_in_avail_a, active_i |-> reserve_i <= avail_i)
 
 endmodule

@@ -63,7 +63,6 @@ module okr_output #(
   logic [NumRows-1:0][ NumVcs-1:0]           drain_rdy;
   logic [NumRows-1:0][ NumVcs-1:0]           buf_waiting;
   logic [NumRows-1:0]                        drain_start;
-  logic [NumRows-1:0]                        drain_busy;
   logic [ NumVcs-1:0]                        drain_en;
   logic [NumRows-1:0]                        rd_valid;
   logic [NumRows-1:0][    VcW-1:0]           rd_vc;
@@ -83,7 +82,6 @@ module okr_output #(
         .drain_i      (drain_en),
         .drain_rdy_o  (drain_rdy[r]),
         .drain_start_o(drain_start[r]),
-        .drain_busy_o (drain_busy[r]),
         .waiting_o    (buf_waiting[r]),
         .rd_valid_i   (rd_valid[r]),
         .rd_vc_i      (rd_vc[r]),
@@ -127,7 +125,7 @@ module okr_output #(
   logic [NumVcs-1:0]                        disc_grant;
   logic [NumVcs-1:0]                        vc_idle;
   logic [NumVcs-1:0]                        vc_owned;
-  logic [NumVcs-1:0]                        vc_disc_busy;
+  logic [NumVcs-1:0]                        vc_reset_disc;
   logic [NumVcs-1:0]                        cnt_port_reset;
   logic [NumVcs-1:0]                        cnt_drain;
   logic [NumVcs-1:0]                        drain_q;
@@ -183,7 +181,7 @@ module okr_output #(
         .disc_grant_i    (disc_grant[v]),
         .idle_o          (vc_idle[v]),
         .owned_o         (vc_owned[v]),
-        .disc_busy_o     (vc_disc_busy[v]),
+        .reset_disc_o    (vc_reset_disc[v]),
         .port_reset_cnt_o(cnt_port_reset[v]),
         .drain_cnt_o     (cnt_drain[v])
     );
@@ -535,7 +533,10 @@ module okr_output #(
     end
   end
 
-  assign tx_discard_busy_o = (|vc_disc_busy) || (|drain_busy) || queue_busy;
+  // Only discards begun in port reset hold ready_o. Drain and link-down discards are left
+  // out, because packets for the port keep arriving while its link is down, and a busy
+  // flag that rose again after ready_o would race the link layer's link-up.
+  assign tx_discard_busy_o = (|vc_reset_disc) || queue_busy;
 
   // Only the pool sizes, the timeout, port reset and drain clear are used here.
   logic unused_cfg;

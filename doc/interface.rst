@@ -577,7 +577,8 @@ Port p's registers start at 0x10000 + 0x100 p.
      - ``TX_CREDIT_STATUS``
      - RO
      - 0
-     - [8:0] downstream credits in use, [16] tx busy
+     - [8:0] downstream credits in use, [16] tx busy (the column buffers hold
+       flits, or a discard begun in port reset is under way)
    * - 0x40 + 4n
      - ``COUNT_CAUSE[n]``
      - RO, write clears

@@ -22,6 +22,8 @@ package okr_bfm_pkg;
     okr_scoreboard   sb;
     okr_packet       queue         [NumVcs] [$];
     okr_packet       active        [NumVcs];
+    okr_packet       tail_missing  [NumVcs];  // sent without its tail, still open at the router
+    longint unsigned tail_cycle    [NumVcs];
     int unsigned     position      [NumVcs];
     int              outstanding   [NumVcs];
     int unsigned     reserve;
@@ -59,6 +61,7 @@ package okr_bfm_pkg;
       credits_back = 0;
       for (int v = 0; v < NumVcs; v++) begin
         active[v] = null;
+        tail_missing[v] = null;
         position[v] = 0;
         outstanding[v] = 0;
       end
@@ -117,6 +120,16 @@ package okr_bfm_pkg;
           else sb.rx_cut(active[v], position[v]);
           active[v] = null;
         end
+
+        // A packet that lost its tail is open until the next header on its VC
+        if (tail_missing[v] != null) begin
+          if (cycle > tail_cycle[v] + 200) begin
+            dv_error($sformatf("rx %0d vc %0d: testbench took the link down too close to the open-packet timeout",
+                               port, v));
+          end
+          sb.rx_cut(tail_missing[v], tail_missing[v].nflits);
+          tail_missing[v] = null;
+        end
       end
       num_active = 0;
     endfunction
@@ -149,6 +162,9 @@ package okr_bfm_pkg;
       end
 
       // Link session
+      // The router samples link_up with the ready_o of the cycle before, which this tick sees
+      // now. If ready_o fell as the link came up, no session started and the link goes down
+      // again. A fall later in the session breaks the interface.
       if (!link_up && want_up && ready) begin
         link_up  = 1'b1;
         up_cycle = cycle;
@@ -156,6 +172,11 @@ package okr_bfm_pkg;
       end else if (link_up && !want_up) begin
         link_up = 1'b0;
         take_down(cycle);
+      end else if (link_up && !ready) begin
+        link_up = 1'b0;
+        take_down(cycle);
+        if (cycle > up_cycle + 1) dv_error($sformatf("rx %0d: ready_o fell during a session", port));
+        else sb.link_downs[port]--;  // no session was made
       end
       link_up_out = link_up;
       if (!link_up || cycle < up_cycle + settle_cycles) return;
@@ -163,12 +184,11 @@ package okr_bfm_pkg;
       // Packet starts
       for (int i = 0; i < NumVcs; i++) begin
         vc = (start_pointer + i) % NumVcs;
-        if (active[vc] == null && queue[vc].size() != 0 && num_active < max_active && can_start(
-                vc, queue[vc][0].nflits
-            )) begin
+        if (active[vc] == null && queue[vc].size() != 0 && num_active < max_active &&
+            (queue[vc][0].ignore_credits || can_start(vc, queue[vc][0].nflits))) begin
           active[vc]   = queue[vc].pop_front();
           position[vc] = 0;
-          outstanding[vc] += int'(active[vc].nflits);
+          outstanding[vc] += int'(active[vc].nflits - active[vc].uncredited);
           num_active++;
         end
       end
@@ -183,10 +203,15 @@ package okr_bfm_pkg;
       end
       flit = active[vc].wire_flit(position[vc]);
       if (position[vc] == 0) active[vc].hdr_cycle = cycle + 1;
+      if (flit.first) tail_missing[vc] = null;
       position[vc]++;
       sent_flits++;
       sb.count_rx_flit();
       if (position[vc] == active[vc].nflits) begin
+        if (active[vc].fault == FaultTruncation) begin
+          tail_missing[vc] = active[vc];
+          tail_cycle[vc]   = cycle;
+        end
         active[vc].sent = 1'b1;
         active[vc] = null;
         num_active--;
@@ -223,6 +248,8 @@ package okr_bfm_pkg;
     longint unsigned next_rate;
     int unsigned     return_pointer;
     int              excess_vc;
+    int unsigned     excess_count;  // credits beyond those held, in the excess return
+    int unsigned     excess_events;
     longint unsigned flits_seen;
     longint unsigned pkts_seen;
     longint unsigned last_credit    [NumVcs];
@@ -244,6 +271,8 @@ package okr_bfm_pkg;
       next_rate = 0;
       return_pointer = 0;
       excess_vc = -1;
+      excess_count = 1;
+      excess_events = 0;
       flits_seen = 0;
       pkts_seen = 0;
       reset_session();
@@ -355,11 +384,17 @@ package okr_bfm_pkg;
       end
       if (!link_up) return;
 
+      // An excess return gives back every credit held on the VC and excess_count more
       if (excess_vc >= 0) begin
+        vc = excess_vc;
         credit.valid = 1'b1;
-        credit.vc = 3'(excess_vc);
-        credit.count = 1;
+        credit.vc = 3'(vc);
+        credit.count = 4'(held[vc] + int'(excess_count));
+        held[vc] = 0;
+        due[vc].delete();
+        last_credit[vc] = cycle;
         excess_vc = -1;
+        excess_events++;
         return;
       end
       if (policy == CreditStop) return;

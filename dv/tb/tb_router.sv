@@ -1210,27 +1210,43 @@ module tb_router #(
       drain_and_check();
     endtask
 
-    // Every input sends to one output at full load; each must be served.
+    // Every other input sends to one output at full load, and each must be served. Each input
+    // must get at least half of its fair share of the output. The specification gives no
+    // number for the grant bound, so we check a loose one that round robin or age order at
+    // every stage implies: between two packets of one input, the output carries at most one
+    // maximum packet of every (input, VC) pair (gap_bound). It catches an input that stalls,
+    // not a merely uneven share.
     task test_hotspot();
       int unsigned target;
       int unsigned warmup;
       int unsigned window;
+      int unsigned senders;
       longint unsigned least;
       longint unsigned most;
+      longint unsigned gap_worst;
+      longint unsigned gap_bound;
+      longint unsigned share_floor;
       build_env(1'b0);
       reset_router();
       configure_router();
       bring_up();
       target = rng.below(NumPorts);
+      senders = NumPorts - 1;
       warmup = 1000;
       window = 4000;
+      gap_bound = NumPorts * NumVcs * MaxPktFlits;
+      share_floor = window / senders / 2;
       for (int p = 0; p < NumPorts; p++) begin
         rx_agents[p].gap_percent = 0;
         rx_agents[p].max_active  = 2;
       end
       for (int n = 0; n < int'(warmup + window); n++) begin
-        if (n == int'(warmup)) sb.window_on = 1'b1;
+        if (n == int'(warmup)) begin
+          sb.window_on = 1'b1;
+          for (int p = 0; p < NumPorts; p++) sb.window_last_header[p] = cycle;
+        end
         for (int p = 0; p < NumPorts; p++) begin
+          if (p == target) continue;
           while (rx_agents[p].queued() < 8) begin
             send(uniform_packet(p, target, mix_length(), 1'b0));
           end
@@ -1238,26 +1254,35 @@ module tb_router #(
         @(posedge clk);
       end
       sb.window_on = 1'b0;
-      least = sb.window_in_flits[0];
-      most = sb.window_in_flits[0];
-      for (int p = 1; p < NumPorts; p++) begin
-        if (sb.window_in_flits[p] < least) least = sb.window_in_flits[p];
-        if (sb.window_in_flits[p] > most) most = sb.window_in_flits[p];
-      end
-      metrics.push_back($sformatf(
-                        "METRIC %s hotspot output=%0d accepted=%0.4f per_input_flits_min=%0d max=%0d window=%0d",
-                        cfg.name(),
-                        target,
-                        real'(sb.window_tx_flits) / real'(window),
-                        least,
-                        most,
-                        window
-                        ));
+
+      // Service by input over the window, with the gap still open at its end
+      least = 0;
+      most = 0;
+      gap_worst = 0;
       for (int p = 0; p < NumPorts; p++) begin
-        if (sb.window_in_flits[p] == 0) begin
-          dv_error($sformatf("input %0d got nothing to output %0d in %0d cycles", p, target, window));
+        longint unsigned gap;
+        if (p == target) continue;
+        gap = sb.window_gap_max[p];
+        if (cycle - sb.window_last_header[p] > gap) gap = cycle - sb.window_last_header[p];
+        if (gap > gap_worst) gap_worst = gap;
+        if (least == 0 || sb.window_in_flits[p] < least) least = sb.window_in_flits[p];
+        if (sb.window_in_flits[p] > most) most = sb.window_in_flits[p];
+        if (sb.window_in_flits[p] < share_floor) begin
+          dv_error($sformatf("input %0d: %0d flits to output %0d in %0d cycles, less than %0d",
+                             p, sb.window_in_flits[p], target, window, share_floor));
+        end
+        if (gap > gap_bound) begin
+          dv_error($sformatf("input %0d: %0d cycles without a packet at output %0d, bound %0d",
+                             p, gap, target, gap_bound));
         end
       end
+      metrics.push_back($sformatf(
+                        "METRIC %s hotspot output=%0d accepted=%0.4f per_input_flits_min=%0d max=%0d floor=%0d window=%0d",
+                        cfg.name(), target, real'(sb.window_tx_flits) / real'(window), least, most,
+                        share_floor, window));
+      metrics.push_back($sformatf("METRIC %s hotspot_gap worst=%0d bound=%0d %s", cfg.name(),
+                                  gap_worst, gap_bound, choose(gap_worst <= gap_bound, "met",
+                                                               "MISSED")));
       drain_and_check();
     endtask
 
@@ -1934,6 +1959,434 @@ module tb_router #(
       drain_and_check();
     endtask
 
+
+    // DIRECTED PACKETS AND WAITS
+    // A packet on a chosen input VC to one output of the uniform setup. The header carries
+    // the VC's classes, so the output VC follows the input VC where the build allows it.
+    function okr_packet vc_packet(int unsigned in_port, int unsigned in_vc, int unsigned out_port,
+                                  int unsigned len);
+      bit mclass;
+      bit [1:0] tclass;
+      if (Build == BuildClos) {tclass, mclass} = 3'(in_vc);
+      else begin
+        mclass = in_vc[2];
+        tclass = 2'(rng.below(4));
+      end
+      return sb.create(in_port, in_vc, make_header(cfg.dest_for_port(out_port), mclass, tclass,
+                                                   1'b0), len);
+    endfunction
+
+    function void shuffle(ref int unsigned values[$]);
+      for (int i = values.size() - 1; i > 0; i--) begin
+        int unsigned j;
+        int unsigned held;
+        j = rng.below(i + 1);
+        held = values[i];
+        values[i] = values[j];
+        values[j] = held;
+      end
+    endfunction
+
+    function int unsigned port_in_other_column(int unsigned port);
+      int unsigned choices[$];
+      for (int p = 0; p < NumPorts; p++) if (p % NumCols != port % NumCols) choices.push_back(p);
+      return choices[rng.below(choices.size())];
+    endfunction
+
+    task wait_sent(okr_packet pkt, int unsigned limit, string what);
+      int unsigned waited;
+      waited = 0;
+      while (!pkt.sent && waited < limit) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!pkt.sent) dv_error($sformatf("%s: not sent in %0d cycles: %s", what, limit, pkt.describe()));
+    endtask
+
+    task wait_link(int unsigned port, int unsigned limit);
+      int unsigned waited;
+      waited = 0;
+      while (!link_up[port] && waited < limit) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!link_up[port]) begin
+        dv_error($sformatf("port %0d: link not up %0d cycles after the link layer asked (ready %0d)",
+                           port, limit, ready[port]));
+      end
+    endtask
+
+    // Waits until an input has neither sent a flit nor seen a credit for the given time.
+    task wait_input_still(int unsigned port, int unsigned quiet_cycles);
+      longint unsigned sent;
+      longint unsigned back;
+      int unsigned quiet;
+      quiet = 0;
+      for (int n = 0; n < 50000 && quiet < quiet_cycles; n++) begin
+        sent = rx_agents[port].sent_flits;
+        back = rx_agents[port].credits_back;
+        @(posedge clk);
+        if (rx_agents[port].sent_flits == sent && rx_agents[port].credits_back == back) quiet++;
+        else quiet = 0;
+      end
+      if (quiet < quiet_cycles) dv_error($sformatf("input %0d never went still", port));
+    endtask
+
+    // Waits until a sink has received nothing for the given time.
+    task wait_output_still(int unsigned port, int unsigned quiet_cycles);
+      longint unsigned seen;
+      int unsigned quiet;
+      quiet = 0;
+      for (int n = 0; n < 50000 && quiet < quiet_cycles; n++) begin
+        seen = tx_agents[port].flits_seen;
+        @(posedge clk);
+        if (tx_agents[port].flits_seen == seen) quiet++;
+        else quiet = 0;
+      end
+      if (quiet < quiet_cycles) dv_error($sformatf("output %0d never went still", port));
+    endtask
+
+    function bit [31:0] buf_status(int unsigned owned);
+      return {7'h0, 9'(IbufSlots - owned), 7'h0, 9'(owned)};
+    endfunction
+
+    // TAIL LOST BEFORE LINK-DOWN
+    // A packet loses its tail in the link, and the link goes down before the open-packet
+    // timeout. The packet is still open when the session ends, so it counts once as link down
+    // at its input and never as truncation, and its VC carries a new packet in the next session.
+    task test_tail_lost();
+      int unsigned rounds;
+      int unsigned cut_total;
+      build_env(1'b0);
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      rounds   = 6;
+      cut_total = 0;
+      for (int round = 0; round < int'(rounds); round++) begin
+        int unsigned victim;
+        int unsigned legal[$];
+        int unsigned lossy;
+        okr_packet cut[$];
+        victim = rng.below(NumPorts);
+        for (int v = 0; v < NumVcs; v++) if (cfg.in_vc_legal(victim, v)) legal.push_back(v);
+        shuffle(legal);
+        lossy = 1 + rng.below(legal.size() < 3 ? legal.size() : 3);
+        traffic_stop = 1'b0;
+        fork
+          other_traffic(victim, 1'b0);
+        join_none
+
+        // Good packets, then on each lossy VC a packet that loses its tail
+        for (int i = 0; i < int'(lossy); i++) begin
+          okr_packet pkt;
+          for (int n = 0; n < int'(rng.below(3)); n++) begin
+            send(vc_packet(victim, legal[i], other_port(victim), random_length()));
+          end
+          pkt = vc_packet(victim, legal[i], other_port(victim), rng.range(2, MaxPktFlits));
+          pkt.fault = FaultTruncation;
+          pkt.nflits = pkt.len - 1;
+          send(pkt);
+          cut.push_back(pkt);
+        end
+        foreach (cut[i]) wait_sent(cut[i], 3000, "tail-lost packet");
+
+        // Down within the open-packet timeout, so the packets are still open
+        wait_cycles(rng.chance(30) ? 0 : rng.range(1, 40));
+        rx_agents[victim].want_up = 1'b0;
+        cut_total += cut.size();
+        $display("tb_router: cycle %0d link down at port %0d with %0d tails lost", cycle, victim,
+                 cut.size());
+        wait_cycles(rng.range(5, 60));
+        rx_agents[victim].want_up = 1'b1;
+        wait_link(victim, 3000);
+        for (int i = 0; i < int'(lossy); i++) begin
+          send_and_wait(vc_packet(victim, legal[i], other_port(victim), random_length()));
+        end
+        traffic_stop = 1'b1;
+        wait_quiet();
+      end
+
+      // No traffic went to a port while its link was down, so nothing was lost at a tx
+      for (int p = 0; p < NumPorts; p++) begin
+        apb_read_expect(port_addr(p, OffCountCause + 4 * CauseDrain), 32'hFFFF_FFFF, 32'h0,
+                        $sformatf("port %0d COUNT_CAUSE[15]", p));
+        apb_read_expect(port_addr(p, OffCountCause + 4 * CauseTxLinkDown), 32'hFFFF_FFFF, 32'h0,
+                        $sformatf("port %0d COUNT_CAUSE[16]", p));
+      end
+      metrics.push_back($sformatf("METRIC %s tail_lost rounds=%0d tails_lost=%0d", cfg.name(),
+                                  rounds, cut_total));
+      drain_and_check();
+    endtask
+
+    // EXCESS CREDIT
+    // Returns count credits on a VC of a sink that holds none there, which the output must
+    // clip and count once.
+    task excess_return(int unsigned port, int unsigned vc, int unsigned count);
+      if (tx_agents[port].held[vc] != 0) begin
+        dv_error($sformatf("testbench: excess return on port %0d vc %0d, which holds %0d credits",
+                           port, vc, tx_agents[port].held[vc]));
+      end
+      tx_agents[port].excess_count = count;
+      tx_agents[port].excess_vc = vc;
+      sb.expect_counts.add_cause(port, CauseExcessCredit);
+      while (tx_agents[port].excess_vc >= 0) @(posedge clk);
+      wait_cycles(2);
+    endtask
+
+    // Credit returns for VCs with nothing outstanding are clipped and counted once each, and
+    // leave the credit state exact. A stopped sink then fills with exactly the reserve and the
+    // shared pool of the VC that it takes, and never one flit more.
+    task test_excess_credit();
+      int unsigned port;
+      int unsigned fill;
+      int unsigned idle_vc;
+      build_env(1'b0);
+      port = rng.below(NumPorts);
+      cfg.wdog_timeout[port] = 0;
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      fill = VcReserve + SharedSlots;
+      idle_vc = 3;  // never an output VC in this test
+
+      // Every VC of an idle port, then random ports and VCs
+      for (int v = 0; v < NumVcs; v++) excess_return(port, v, v == 0 ? 15 : rng.range(1, 15));
+      for (int n = 0; n < 6; n++) excess_return(rng.below(NumPorts), rng.below(NumVcs), rng.range(1, 15));
+      wait_cycles(16);
+      for (int p = 0; p < NumPorts; p++) begin
+        apb_read_expect(port_addr(p, OffTxCreditStatus), 32'h0001_01FF, 32'h0, $sformatf(
+                        "port %0d TX_CREDIT_STATUS after excess returns", p));
+        apb_read_expect(port_addr(p, OffCountCause + 4 * CauseExcessCredit), 32'hFFFF_FFFF,
+                        sb.expect_counts.cause[p][CauseExcessCredit], $sformatf(
+                        "port %0d COUNT_CAUSE[14] after excess returns", p));
+      end
+
+      // The sink stops and VC 0 fills it
+      tx_agents[port].policy = CreditStop;
+      for (int n = 0; n < int'(fill + 64 * NumRows); n++) begin
+        send(vc_packet(n % NumPorts, 0, port, 1));
+      end
+      wait_output_still(port, 300);
+      if (tx_agents[port].held[0] != int'(fill)) begin
+        dv_error($sformatf("port %0d: stopped sink holds %0d flits of vc 0, expected exactly %0d",
+                           port, tx_agents[port].held[0], fill));
+      end
+      apb_read_expect(port_addr(port, OffTxCreditStatus), 32'h0000_01FF, 32'(fill),
+                      "TX_CREDIT_STATUS with the sink full");
+
+      // An excess return on an idle VC must not open the full shared pool
+      excess_return(port, idle_vc, 15);
+      wait_output_still(port, 200);
+      if (tx_agents[port].held[0] != int'(fill)) begin
+        dv_error($sformatf("port %0d: sink holds %0d flits of vc 0 after an excess return on vc %0d",
+                           port, tx_agents[port].held[0], idle_vc));
+      end
+      apb_read_expect(port_addr(port, OffTxCreditStatus), 32'h0000_01FF, 32'(fill),
+                      "TX_CREDIT_STATUS after an excess return with the sink full");
+      metrics.push_back($sformatf("METRIC %s excess_credit port=%0d returns=%0d sink_full=%0d",
+                                  cfg.name(), port, tx_agents[port].excess_events,
+                                  tx_agents[port].held[0]));
+
+      tx_agents[port].policy = CreditImmediate;
+      drain_and_check();
+    endtask
+
+    // COMMIT RACING LOOKUPS
+    // Every input streams packets to one destination across a commit whose entry names one
+    // output in the old bank and another in the new. Each packet must leave at one of the two,
+    // and in each input's order no packet goes back to the old output after one took the new,
+    // because every lookup samples the bank once, in order.
+    bit          race_stop;
+    okr_packet   race_packets[$];
+
+    task race_stream(int unsigned term);
+      while (!race_stop) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (rx_agents[p].queued() < 2) begin
+            okr_packet pkt;
+            pkt = uniform_packet(p, term, rng.chance(70) ? 1 : random_length(), 1'b0);
+            send(pkt);
+            race_packets.push_back(pkt);
+          end
+        end
+        @(posedge clk);
+      end
+    endtask
+
+    task test_commit_race();
+      int unsigned bank;
+      int unsigned trials;
+      int unsigned straddled;
+      build_env(1'b0);
+      reset_router();
+      configure_router();
+      bring_up();
+      for (int p = 0; p < NumPorts; p++) rx_agents[p].max_active = 2;
+      bank = 1;
+      trials = 8;
+      straddled = 0;
+      for (int trial = 0; trial < int'(trials); trial++) begin
+        int unsigned term;
+        int unsigned old_port;
+        int unsigned new_port;
+        int unsigned at_old;
+        int unsigned at_new;
+        okr_router_cfg previous;
+        term = rng.below(NumPorts);
+        old_port = cfg.term_table[term][5:0];
+        new_port = (old_port + 1 + rng.below(NumPorts - 1)) % NumPorts;
+        previous = new cfg;
+        cfg.term_table[term] = table_entry(1'b1, 1'b0, 0, new_port);
+        apb_write(AddrTermTable + 4 * term, 32'(cfg.term_table[term]));
+        sb.old_cfg = previous;
+
+        // Stream across the commit
+        race_packets.delete();
+        race_stop = 1'b0;
+        fork
+          race_stream(term);
+        join_none
+        wait_cycles(rng.range(8, 40));
+        bank ^= 1;
+        apb_write(AddrTableBank, 32'(bank));
+        wait_cycles(rng.range(40, 100));
+        race_stop = 1'b1;
+        wait_quiet();
+        sb.old_cfg = null;
+        apb_write(AddrTermTable + 4 * term, 32'(cfg.term_table[term]));
+
+        // One switch point per input, in the order the headers arrived
+        at_old = 0;
+        at_new = 0;
+        for (int p = 0; p < NumPorts; p++) begin
+          okr_packet arrived[$];
+          okr_packet first_new;
+          foreach (race_packets[i]) begin
+            if (race_packets[i].in_port == p && race_packets[i].started) begin
+              arrived.push_back(race_packets[i]);
+            end
+          end
+          arrived.sort(x) with (x.hdr_cycle);
+          first_new = null;
+          foreach (arrived[i]) begin
+            if (arrived[i].out_port == new_port) begin
+              at_new++;
+              if (first_new == null) first_new = arrived[i];
+            end else begin
+              at_old++;
+              if (first_new != null) begin
+                dv_error($sformatf("input %0d: packet %0d (header at %0d) took the old route to %0d after packet %0d (header at %0d) took the new route to %0d",
+                                   p, arrived[i].id, arrived[i].hdr_cycle, old_port, first_new.id,
+                                   first_new.hdr_cycle, new_port));
+              end
+            end
+          end
+        end
+        if (at_old == 0 || at_new == 0) begin
+          dv_error($sformatf("trial %0d: %0d packets took the old route and %0d the new one, so the commit was not raced",
+                             trial, at_old, at_new));
+        end else straddled++;
+        $display("tb_router: cycle %0d commit %0d: entry %0d moved from %0d to %0d, %0d packets before and %0d after",
+                 cycle, trial, term, old_port, new_port, at_old, at_new);
+      end
+      metrics.push_back($sformatf("METRIC %s commit_race trials=%0d straddled=%0d", cfg.name(),
+                                  trials, straddled));
+      drain_and_check();
+    endtask
+
+    // RESERVATION BOUNDARY
+    // One input VC fills the shared pool toward a stopped output and another holds exactly its
+    // 9 reserved slots. Packets that then arrive on that VC find no slot: each is an overrun,
+    // counted once and never credited, while a third VC carries good packets to an output in
+    // another column. Nothing is written for the bad packets, so the buffer stays as it was.
+    task test_reservation_boundary();
+      int unsigned in_port;
+      int unsigned stuck;
+      int unsigned good_out;
+      int unsigned legal[$];
+      int unsigned fill_vc;
+      int unsigned edge_vc;
+      int unsigned good_vc;
+      int unsigned bad_count;
+      int unsigned owned;
+      build_env(1'b0);
+      // Only the input is a local port in the dragonfly build, for its three legal VCs, so both
+      // outputs must be other ports
+      in_port = rng.below(NumPorts);
+      stuck = other_port(in_port);
+      do good_out = port_in_other_column(stuck); while (good_out == in_port);
+      if (Build == BuildDragonfly) cfg.role[in_port] = RoleLocal;
+      cfg.wdog_timeout[stuck] = 0;
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      rx_agents[in_port].max_active = 2;
+      for (int v = 0; v < NumVcs; v++) if (cfg.in_vc_legal(in_port, v)) legal.push_back(v);
+      shuffle(legal);
+      fill_vc = legal[0];
+      edge_vc = legal[1];
+      good_vc = legal[2];
+      $display("tb_router: input %0d, output %0d stopped, vc %0d fills, vc %0d at its reserve, vc %0d to output %0d",
+               in_port, stuck, fill_vc, edge_vc, good_vc, good_out);
+
+      // Shared pool exhausted by one VC
+      tx_agents[stuck].policy = CreditStop;
+      for (int n = 0; n < 2 * int'(IbufSlots); n++) send(vc_packet(in_port, fill_vc, stuck, 1));
+      wait_input_still(in_port, 300);
+      if (rx_agents[in_port].outstanding[fill_vc] != int'(VcReserve + SharedSlots)) begin
+        dv_error($sformatf("vc %0d holds %0d slots, expected %0d", fill_vc,
+                           rx_agents[in_port].outstanding[fill_vc], VcReserve + SharedSlots));
+      end
+
+      // Another VC exactly at its reserve
+      for (int n = 0; n < 80; n++) send(vc_packet(in_port, edge_vc, stuck, 1));
+      wait_input_still(in_port, 300);
+      if (rx_agents[in_port].outstanding[edge_vc] != int'(VcReserve) ||
+          rx_agents[in_port].queue[edge_vc].size() == 0) begin
+        dv_error($sformatf("vc %0d holds %0d slots with %0d packets waiting, expected %0d and some",
+                           edge_vc, rx_agents[in_port].outstanding[edge_vc],
+                           rx_agents[in_port].queue[edge_vc].size(), VcReserve));
+      end
+      owned = VcReserve + SharedSlots + VcReserve;
+      apb_read_expect(port_addr(in_port, OffBufStatus), 32'h01FF_01FF, buf_status(owned),
+                      "BUF_STATUS at the reservation boundary");
+
+      // Bad packets at the boundary, good packets on a third VC
+      for (int n = 0; n < 40; n++) send(vc_packet(in_port, good_vc, good_out, random_length()));
+      bad_count = 4;
+      for (int n = 0; n < int'(bad_count); n++) begin
+        okr_packet bad;
+        bad = vc_packet(in_port, edge_vc, n % 2 == 0 ? stuck : good_out,
+                        n == 0 ? 1 : (n == 1 ? MaxPktFlits : random_length()));
+        bad.fault = FaultOverrun;
+        bad.ignore_credits = 1'b1;
+        bad.uncredited = bad.nflits;
+        sb.commit(bad);
+        rx_agents[in_port].queue[edge_vc].push_front(bad);
+        wait_sent(bad, 2000, "overrun packet");
+        wait_cycles(rng.range(0, 30));
+      end
+      wait_input_still(in_port, 300);
+      apb_read_expect(port_addr(in_port, OffCountCause + 4 * CauseOverrun), 32'hFFFF_FFFF,
+                      32'(bad_count), "COUNT_CAUSE[9] at the reservation boundary");
+      apb_read_expect(port_addr(in_port, OffRxFlits), 32'hFFFF_FFFF,
+                      32'(rx_agents[in_port].sent_flits), "RX_FLITS at the reservation boundary");
+      apb_read_expect(port_addr(in_port, OffBufStatus), 32'h01FF_01FF, buf_status(owned),
+                      "BUF_STATUS after the overruns");
+      if (rx_agents[in_port].queue[good_vc].size() != 0 || rx_agents[in_port].active[good_vc] != null)
+        dv_error($sformatf("vc %0d: good packets stalled behind the overruns", good_vc));
+      metrics.push_back($sformatf("METRIC %s reservation_boundary overruns=%0d owned=%0d",
+                                  cfg.name(), bad_count, owned));
+
+      // The output resumes and everything else is delivered
+      tx_agents[stuck].policy = CreditImmediate;
+      drain_and_check();
+    endtask
+
   endclass
 
   // MAIN
@@ -1974,6 +2427,10 @@ module tb_router #(
       "irq": tests.test_irq();
       "port_reset": tests.test_port_reset();
       "ready_gate": tests.test_ready_gate();
+      "tail_lost": tests.test_tail_lost();
+      "excess_credit": tests.test_excess_credit();
+      "commit_race": tests.test_commit_race();
+      "reservation_boundary": tests.test_reservation_boundary();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

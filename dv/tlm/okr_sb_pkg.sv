@@ -37,6 +37,9 @@ package okr_sb_pkg;
     longint unsigned window_rx_flits;
     longint unsigned window_in_flits[MaxPorts];
     longint unsigned window_out_flits[MaxPorts];
+    longint unsigned window_last_header[MaxPorts];  // by input port
+    longint unsigned window_gap_max[MaxPorts];
+    int unsigned window_out_pkts[MaxPorts];
 
     function new(okr_router_cfg cfg_handle);
       cfg = cfg_handle;
@@ -55,6 +58,9 @@ package okr_sb_pkg;
         obs_tx_flits[p] = 0;
         window_in_flits[p] = 0;
         window_out_flits[p] = 0;
+        window_last_header[p] = 0;
+        window_gap_max[p] = 0;
+        window_out_pkts[p] = 0;
         tx_cut_count[p] = 0;
         link_downs[p] = 0;
         lost[p] = 0;
@@ -126,6 +132,7 @@ package okr_sb_pkg;
         FaultOverlength: pkt.pred = pred_drop(CauseOverlength);
         FaultTruncation: pkt.pred = pred_drop(CauseTruncation);
         FaultFraming: pkt.pred = pred_drop(CauseFraming);
+        FaultOverrun: pkt.pred = pred_drop(CauseOverrun);
         FaultHdrCheck, FaultBadVc, FaultDestRange, FaultUnknownDest, FaultBadTurn, FaultRouteVc:
         pkt.pred = predict(pkt.in_port, pkt.in_vc, pkt.wire_header());
         default: ;
@@ -147,12 +154,20 @@ package okr_sb_pkg;
     endfunction
 
     // LINK-DOWN
-    // A packet open at the rx when the link falls is discarded and counted at its input.
+    // A packet open at the rx when the link falls is discarded and counted at its input, as
+    // link down unless a fault of its own was already found in the flits that arrived.
     function void rx_cut(okr_packet pkt, int unsigned flits_sent);
+      bit found;
+      case (pkt.fault)
+        FaultHdrCheck, FaultBadVc, FaultDestRange, FaultFraming, FaultOverrun: found = 1'b1;
+        FaultPoison: found = pkt.fault_pos < flits_sent;
+        FaultOverlength: found = flits_sent > MaxPktFlits;
+        default: found = 1'b0;
+      endcase
       expect_counts.unaccount(pkt, cfg.ports);
       if (pkt.pred.fate == FateDeliver) pending--;
       pkt.nflits = flits_sent;
-      pkt.pred   = pred_drop(CauseLinkDown);
+      if (!found) pkt.pred = pred_drop(CauseLinkDown);
       expect_counts.account(pkt, cfg.ports);
     endfunction
 
@@ -331,6 +346,16 @@ package okr_sb_pkg;
                    ));
         end
         ordered_port[order_key] = port;
+      end
+
+      // Service gaps by input, from the window's first header of that input
+      if (window_on) begin
+        if (window_last_header[pkt.in_port] != 0 &&
+            cycle - window_last_header[pkt.in_port] > window_gap_max[pkt.in_port]) begin
+          window_gap_max[pkt.in_port] = cycle - window_last_header[pkt.in_port];
+        end
+        window_last_header[pkt.in_port] = cycle;
+        window_out_pkts[port]++;
       end
 
       latency = int'(cycle - pkt.hdr_cycle);

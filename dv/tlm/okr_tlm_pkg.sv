@@ -119,7 +119,8 @@ package okr_tlm_pkg;
     FaultFraming,
     FaultUnknownDest,
     FaultBadTurn,
-    FaultRouteVc
+    FaultRouteVc,
+    FaultOverrun
   } fault_e;
 
   typedef struct {
@@ -550,6 +551,8 @@ package okr_tlm_pkg;
     bit                    done;
     int unsigned           out_port;
     int unsigned           out_vc;
+    bit                    ignore_credits;  // sent whatever the credit state, as a bad neighbor
+    int unsigned           uncredited;  // flits that find no slot and are never credited
 
     function new(int unsigned id_value);
       id = id_value;
@@ -560,6 +563,8 @@ package okr_tlm_pkg;
       may_drain = 1'b0;
       started = 1'b0;
       done = 1'b0;
+      ignore_credits = 1'b0;
+      uncredited = 0;
     endfunction
 
     function pkt_hdr_t wire_header();

@@ -2387,6 +2387,126 @@ module tb_router #(
       drain_and_check();
     endtask
 
+    // ERROR LOG UNDER A BURST
+    // One port receives bad packets back to back, far faster than the log can be read. Every
+    // bad packet is counted by its cause, and the records read plus LOG_LOST must equal the
+    // bad packets: with the log left alone, while it is read as fast as APB allows, and with
+    // every port bursting at once.
+    bit          log_reader_stop;
+    int unsigned log_popped;
+    int unsigned log_by_cause[NumPorts][NumCauses];
+
+    task log_reader();
+      bit [31:0] record;
+      while (!log_reader_stop) begin
+        apb_read(AddrLogData, record);
+        if (record[31]) begin
+          log_popped++;
+          check_record(record);
+        end
+      end
+    endtask
+
+    function void check_record(bit [31:0] record);
+      int unsigned port;
+      int unsigned cause;
+      port  = record[29:24];
+      cause = record[20:16];
+      if (port >= NumPorts || cause == 0 || cause >= NumCauses) begin
+        dv_error($sformatf("log record 0x%08h: no such port or cause", record));
+        return;
+      end
+      log_by_cause[port][cause]++;
+      if (log_by_cause[port][cause] > sb.expect_counts.cause[port][cause]) begin
+        dv_error($sformatf("log record 0x%08h: more records of cause %0d at port %0d than its %0d packets",
+                           record, cause, port, sb.expect_counts.cause[port][cause]));
+      end
+    endfunction
+
+    task test_log_lost();
+      int unsigned port;
+      fault_e classes[$];
+      bit [31:0] count;
+      bit [31:0] lost;
+      bit [31:0] record;
+      build_env(1'b0);
+      for (int p = 0; p < NumPorts; p++) cfg.legal_vcs[p] = 8'h7F;
+      cfg.dest_limit_all();
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      port = rng.below(NumPorts);
+      for (int p = 0; p < NumPorts; p++) rx_agents[p].max_active = 4;
+      classes = '{FaultHdrCheck, FaultPoison, FaultOverlength, FaultBadVc, FaultDestRange};
+      foreach (log_by_cause[p, c]) log_by_cause[p][c] = 0;
+
+      for (int phase = 0; phase < 3; phase++) begin
+        int unsigned burst;
+        burst = 0;
+        log_popped = 0;
+        log_reader_stop = 1'b0;
+        if (phase == 1) begin
+          fork
+            log_reader();
+          join_none
+        end
+
+        // The burst, mostly 1-flit packets so that one arrives every cycle
+        for (int n = 0; n < (phase == 0 ? 64 : 160); n++) begin
+          for (int p = 0; p < NumPorts; p++) begin
+            okr_packet pkt;
+            if (phase != 2 && p != port) continue;
+            pkt = fault_packet(p, classes[rng.below(classes.size())]);
+            if (pkt == null) begin
+              dv_error("testbench: no bad packet could be made");
+              continue;
+            end
+            if (pkt.fault != FaultOverlength && rng.chance(80)) begin
+              pkt.len = 1;
+              pkt.nflits = 1;
+              pkt.fault_pos = 0;
+            end
+            send(pkt);
+            burst++;
+          end
+        end
+        wait_quiet();
+        wait_cycles(64);
+        log_reader_stop = 1'b1;
+        wait_cycles(64);
+
+        // What is left in the log, then the lost count
+        apb_read(AddrLogCount, count);
+        for (int n = 0; n < int'(count); n++) begin
+          apb_read(AddrLogData, record);
+          if (!record[31]) dv_error($sformatf("log record %0d of %0d not valid", n, count));
+          else begin
+            log_popped++;
+            check_record(record);
+          end
+        end
+        apb_read(AddrLogLost, lost);
+        metrics.push_back($sformatf(
+                          "METRIC %s log_lost phase=%0d bad_packets=%0d records_read=%0d log_lost=%0d %s",
+                          cfg.name(), phase, burst, log_popped, lost,
+                          choose(log_popped + lost == burst, "met", "MISSED")));
+        if (log_popped + lost != burst) begin
+          dv_error($sformatf("phase %0d: %0d bad packets, but %0d records read and LOG_LOST %0d",
+                             phase, burst, log_popped, lost));
+        end
+        if (lost != 0) begin
+          apb_read(AddrIrqStatus, record);
+          if (!record[31]) dv_error("IRQ_STATUS bit 31 clear after lost records");
+        end
+        apb_write(AddrLogLost, 32'h0);
+        apb_read_expect(AddrLogLost, 32'hFFFF_FFFF, 32'h0, "LOG_LOST after a write");
+        apb_write(AddrIrqStatus, 32'h8000_0000);
+      end
+      drain_and_check();
+    endtask
+
+
   endclass
 
   // MAIN
@@ -2431,6 +2551,7 @@ module tb_router #(
       "excess_credit": tests.test_excess_credit();
       "commit_race": tests.test_commit_race();
       "reservation_boundary": tests.test_reservation_boundary();
+      "log_lost": tests.test_log_lost();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -1286,37 +1286,46 @@ module tb_router #(
       drain_and_check();
     endtask
 
-    // A neighbor stops returning credits. Its packets must be discarded within the watchdog
-    // timeout plus 64 cycles, and the other outputs must keep their rate within 5 percent.
-    longint unsigned drain_seen;
-    longint unsigned drain_checked;
-    bit              drain_poll_stop;
+    // STUCK OUTPUT
+    // The neighbor behind one output stops returning credits (StuckCredits), its link goes down
+    // and stays down (StuckLinkDown, DR-5), or it stops and resumes while the output drains
+    // (StuckResume, DR-2). Packets for that output must be discarded within the watchdog
+    // timeout plus 64 cycles, and in the first two forms the other outputs must keep their
+    // rate within 5 percent of a fault-free window with the same traffic. The first discard is
+    // seen at irq_o with only the drain cause enabled, so the figure includes the interrupt's
+    // own delay.
+    typedef enum int {
+      StuckCredits,
+      StuckLinkDown,
+      StuckResume
+    } stuck_mode_e;
 
-    task poll_drain(int unsigned port);
-      bit [31:0] count;
-      drain_seen = 0;
-      drain_checked = cycle;
-      while (!drain_poll_stop) begin
-        apb_read(port_addr(port, OffCountCause + 4 * CauseDrain), count);
-        if (count != 0) begin
-          drain_seen = cycle;
+    longint unsigned drain_irq_cycle;
+    bit              drain_watch_stop;
+
+    task watch_drain_irq();
+      drain_irq_cycle = 0;
+      while (!drain_watch_stop) begin
+        @(negedge clk);
+        if (irq) begin
+          drain_irq_cycle = cycle;
           break;
         end
-        drain_checked = cycle;
       end
     endtask
 
+    // Load is a percentage of flits, and the 1/5/9 mix averages five flits a packet.
     task stuck_traffic(int unsigned cycles, int unsigned stuck, int unsigned load,
-                                 bit [63:0] traffic_seed);
+                       bit [63:0] traffic_seed, bit skip_stuck_input);
       okr_rng saved;
       saved = rng;
       rng   = new(traffic_seed);
       for (int n = 0; n < int'(cycles); n++) begin
         for (int p = 0; p < NumPorts; p++) begin
-          // Load is a percentage of flits, and the 1/5/9 mix averages five flits a packet
           if (rx_agents[p].queued() < 4 && rng.below(500) < load) begin
             int unsigned out_port;
             out_port = rng.below(NumPorts);
+            if (skip_stuck_input && p == stuck) continue;
             send(uniform_packet(p, out_port, mix_length(), out_port == stuck));
           end
         end
@@ -1325,7 +1334,7 @@ module tb_router #(
       rng = saved;
     endtask
 
-    task test_stuck_output();
+    task test_stuck_output(stuck_mode_e mode);
       int unsigned stuck;
       int unsigned timeout;
       int unsigned window;
@@ -1333,13 +1342,17 @@ module tb_router #(
       longint unsigned base[NumPorts];
       longint unsigned stop_cycle;
       longint unsigned last_credit;
+      longint unsigned resume_cycle;
+      longint unsigned credit_before_resume;
       bit [63:0] traffic_seed;
+      bit skip_input;
       int worst;
       build_env(1'b0);
       stuck = rng.below(NumPorts);
       timeout = 256;
       window = 10000;
       load = 40;
+      skip_input = mode == StuckLinkDown;
       cfg.wdog_timeout[stuck] = timeout;
       reset_router();
       configure_router();
@@ -1350,88 +1363,100 @@ module tb_router #(
         rx_agents[p].gap_percent = 0;
         rx_agents[p].max_active  = 1;
       end
+      apb_write(AddrIrqEnable, 32'h1 << CauseDrain);
 
       // Fault-free reference window
-      stuck_traffic(1000, stuck, load, rng.next64());
+      stuck_traffic(1000, stuck, load, rng.next64(), skip_input);
       sb.window_on = 1'b1;
-      stuck_traffic(window, stuck, load, traffic_seed);
+      stuck_traffic(window, stuck, load, traffic_seed, skip_input);
       sb.window_on = 1'b0;
       for (int p = 0; p < NumPorts; p++) begin
         base[p] = sb.window_out_flits[p];
         sb.window_out_flits[p] = 0;
       end
+      if (irq) dv_error("irq_o high before any output was stuck");
 
-      // Same traffic with one output stuck
+      // Same traffic with the fault
       sb.mark_stuck(stuck);
-      tx_agents[stuck].policy = CreditStop;
+      if (mode == StuckLinkDown) rx_agents[stuck].want_up = 1'b0;
+      else tx_agents[stuck].policy = CreditStop;
       stop_cycle = cycle;
-      drain_poll_stop = 1'b0;
+      drain_watch_stop = 1'b0;
+      resume_cycle = 0;
+      credit_before_resume = 0;
       fork
-        poll_drain(stuck);
+        watch_drain_irq();
       join_none
       sb.window_on = 1'b1;
-      stuck_traffic(window, stuck, load, traffic_seed);
+      if (mode == StuckResume) begin
+        // Credits return a few cycles into the drain, with 9-flit packets in the mix
+        fork
+          begin
+            while (drain_irq_cycle == 0 && cycle < stop_cycle + 4 * timeout) @(posedge clk);
+            wait_cycles(rng.range(1, 24));
+            credit_before_resume = tx_agents[stuck].last_credit[0];
+            tx_agents[stuck].policy = CreditImmediate;
+            resume_cycle = cycle;
+          end
+        join_none
+      end
+      stuck_traffic(window, stuck, load, traffic_seed, skip_input);
       sb.window_on = 1'b0;
-      drain_poll_stop = 1'b1;
+      drain_watch_stop = 1'b1;
       wait_cycles(16);
-      last_credit = tx_agents[stuck].last_credit[0];
+      last_credit = mode == StuckResume ? credit_before_resume : tx_agents[stuck].last_credit[0];
       if (last_credit < stop_cycle - 2) last_credit = stop_cycle;
       metrics.push_back($sformatf(
-                        "METRIC %s stuck_output port=%0d timeout=%0d first_drain_after_last_credit=%0d (seen by APB poll, previous poll at %0d) target<=%0d %s",
-                        cfg.name(),
-                        stuck,
-                        timeout,
-                        drain_seen - last_credit,
-                        drain_checked - last_credit,
-                        timeout + 64,
-                        choose(
-                            drain_seen != 0 && drain_seen - last_credit <= timeout + 64,
-                            "met",
-                            "MISSED"
-                        )
-                        ));
-      if (drain_seen == 0)
-        dv_error($sformatf("port %0d: no drain count after its credits stopped", stuck));
-      else if (drain_seen - last_credit > timeout + 64) begin
-        dv_error($sformatf(
-                 "port %0d: first drain seen %0d cycles after the last credit, limit %0d",
-                 stuck,
-                 drain_seen - last_credit,
-                 timeout + 64
-                 ));
+                        "METRIC %s %s port=%0d timeout=%0d first_drain_after_last_credit=%0d (seen at irq_o) target<=%0d %s",
+                        cfg.name(), test_name, stuck, timeout, drain_irq_cycle - last_credit,
+                        timeout + 64, choose(drain_irq_cycle != 0 &&
+                                             drain_irq_cycle - last_credit <= timeout + 64,
+                                             "met", "MISSED")));
+      if (drain_irq_cycle == 0) begin
+        dv_error($sformatf("port %0d: no drain seen at irq_o after its credits stopped", stuck));
+      end else if (drain_irq_cycle - last_credit > timeout + 64) begin
+        dv_error($sformatf("port %0d: first drain seen %0d cycles after the last credit, limit %0d",
+                           stuck, drain_irq_cycle - last_credit, timeout + 64));
       end
-      worst = 0;
-      for (int p = 0; p < NumPorts; p++) begin
-        int change;
-        if (p == stuck || base[p] == 0) continue;
-        change = int'((longint'(sb.window_out_flits[p]) - longint'(base[p])) * 1000 /
-                      longint'(base[p]));
-        if (change < 0) change = -change;
-        if (change > worst) worst = change;
-        if (change > 50) begin
-          dv_error($sformatf(
-                   "output %0d: %0d flits with port %0d stuck, %0d without",
-                   p,
-                   sb.window_out_flits[p],
-                   stuck,
-                   base[p]
-                   ));
-        end
-      end
-      metrics.push_back($sformatf(
-                        "METRIC %s stuck_output other_outputs_worst_change=%0.1f%% window=%0d target<=5%% %s",
-                        cfg.name(),
-                        real'(worst) / 10.0,
-                        window,
-                        choose(
-                            worst <= 50, "met", "MISSED"
-                        )
-                        ));
 
-      // Credits return, drain ends, and whatever is left is delivered
+      // Rate of the other outputs
+      if (mode != StuckResume) begin
+        worst = 0;
+        for (int p = 0; p < NumPorts; p++) begin
+          int change;
+          if (p == stuck || base[p] == 0) continue;
+          change = int'((longint'(sb.window_out_flits[p]) - longint'(base[p])) * 1000 /
+                        longint'(base[p]));
+          if (change < 0) change = -change;
+          if (change > worst) worst = change;
+          if (change > 50) begin
+            dv_error($sformatf("output %0d: %0d flits with port %0d stuck, %0d without", p,
+                               sb.window_out_flits[p], stuck, base[p]));
+          end
+        end
+        metrics.push_back($sformatf(
+                          "METRIC %s %s other_outputs_worst_change=%0.1f%% window=%0d target<=5%% %s",
+                          cfg.name(), test_name, real'(worst) / 10.0, window,
+                          choose(worst <= 50, "met", "MISSED")));
+      end else begin
+        if (resume_cycle == 0) dv_error("the neighbor never resumed");
+        metrics.push_back($sformatf("METRIC %s %s resumed_after_first_drain=%0d", cfg.name(),
+                                    test_name, resume_cycle - drain_irq_cycle));
+      end
+
+      // The neighbor is back, drain ends, and whatever is left is delivered
+      if (mode == StuckLinkDown) begin
+        rx_agents[stuck].want_up = 1'b1;
+        wait_link(stuck, 5000);
+      end
       tx_agents[stuck].policy = CreditImmediate;
       wait_cycles(4000);
       sb.settle_drained();
+
+      // Every loss at the stuck port is known here, cut at the pins or drained, so its counters
+      // are checked exactly rather than with the allowance for link-down losses.
+      sb.link_downs[stuck] = 0;
+      apb_write(AddrIrqEnable, 32'h0);
       drain_and_check();
     endtask
 
@@ -2541,7 +2566,9 @@ module tb_router #(
       "link_down": tests.test_link_down();
       "commit": tests.test_commit();
       "hotspot": tests.test_hotspot();
-      "stuck_output": tests.test_stuck_output();
+      "stuck_output": tests.test_stuck_output(okr_router_tests::StuckCredits);
+      "stuck_link_down": tests.test_stuck_output(okr_router_tests::StuckLinkDown);
+      "stuck_resume": tests.test_stuck_output(okr_router_tests::StuckResume);
       "csr_errors": tests.test_csr_errors();
       "ecc_inject": tests.test_ecc_inject();
       "irq": tests.test_irq();

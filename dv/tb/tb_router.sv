@@ -381,6 +381,7 @@ module tb_router #(
         pkt = sb.create(in_port, in_vc,
                         make_header(dest, mclass, tclass, !no_ordered && rng.chance(25)), len);
         if (pkt.pred.fate != FateDeliver) continue;
+        if (spare_vc7 && Build == BuildClos && {tclass, mclass} == 3'd7) continue;
         if (no_loopback && pkt.pred.legal[in_port*NumVcs+:NumVcs] != '0) continue;
         return pkt;
       end
@@ -2532,6 +2533,456 @@ module tb_router #(
     endtask
 
 
+    // ADAPTIVE ROUTING AROUND A SLOW GLOBAL PORT
+    // Dragonfly only. The terminal ports send every packet to another group, whose table entry
+    // names one global port. Every other port is global too, so a Valiant path exists through
+    // each of them. The minimal port's neighbor returns credits at a quarter of line rate, and
+    // the group's traffic must get at least twice the throughput with adaptive routing on that
+    // it gets with adaptivity forced off in ROUTE_CTRL, with the same offered traffic.
+    task test_adaptive_detour();
+      int unsigned terminals;
+      int unsigned minimal;
+      bit [9:0] group;
+      bit [DestW-1:0] dests[$];
+      real rate[2];
+      int unsigned warmup;
+      int unsigned window;
+      bit [63:0] traffic_seed;
+      if (Build != BuildDragonfly) begin
+        dv_error("adaptive_detour needs the dragonfly build");
+        return;
+      end
+      build_env(1'b0);
+      terminals = NumPorts / 2;
+      minimal = terminals + rng.below(NumPorts - terminals);
+      for (int p = 0; p < NumPorts; p++) cfg.role[p] = p < int'(terminals) ? RoleTerminal : RoleGlobal;
+      group = cfg.my_group + 10'(1 + rng.below(1023));
+      cfg.group_table[group] = table_entry(1'b1, 1'b0, 0, minimal);
+      cfg.group_written[group] = 1'b1;
+      for (int n = 0; n < 32; n++) dests.push_back(cfg.make_dest(group, rng.below(16), rng.below(64)));
+      cfg.adaptive_en = 1'b0;
+      reset_router();
+      configure_router();
+      bring_up();
+      warmup = 1000;
+      window = 4000;
+      traffic_seed = rng.next64();
+      tx_agents[minimal].policy = CreditRate;
+      tx_agents[minimal].rate_period = 4;
+      for (int p = 0; p < NumPorts; p++) begin
+        rx_agents[p].gap_percent = 0;
+        rx_agents[p].max_active  = 2;
+      end
+
+      // Adaptivity off, then on, with the same traffic
+      for (int phase = 0; phase < 2; phase++) begin
+        okr_rng saved;
+        longint unsigned total;
+        if (phase == 1) begin
+          cfg.adaptive_en = 1'b1;
+          apb_write(AddrRouteCtrl, {18'h0, 2'(cfg.clos_level), 4'(cfg.switch_bits),
+                                    4'(cfg.term_bits), 3'h0, 1'b1});
+        end
+        for (int p = 0; p < NumPorts; p++) sb.window_out_flits[p] = 0;
+        saved = rng;
+        rng = new(traffic_seed);
+        for (int n = 0; n < int'(warmup + window); n++) begin
+          if (n == int'(warmup)) sb.window_on = 1'b1;
+          for (int p = 0; p < int'(terminals); p++) begin
+            while (rx_agents[p].queued() < 8) begin
+              bit mclass;
+              mclass = rng.chance(50);
+              send(sb.create(p, {mclass, 2'b00}, make_header(dests[rng.below(dests.size())],
+                                                               mclass, 2'(rng.below(4)), 1'b0),
+                             mix_length()));
+            end
+          end
+          @(posedge clk);
+        end
+        sb.window_on = 1'b0;
+        rng = saved;
+        total = 0;
+        for (int p = terminals; p < NumPorts; p++) total += sb.window_out_flits[p];
+        rate[phase] = real'(total) / real'(window);
+        wait_quiet();
+      end
+      metrics.push_back($sformatf(
+                        "METRIC %s adaptive_detour minimal_port=%0d credit_rate=0.25 adaptive_off=%0.3f adaptive_on=%0.3f ratio=%0.2f target>=2.00 %s",
+                        cfg.name(), minimal, rate[0], rate[1],
+                        rate[0] > 0.0 ? rate[1] / rate[0] : 0.0,
+                        choose(rate[1] >= 2.0 * rate[0] && rate[0] > 0.0, "met", "MISSED")));
+      if (rate[0] == 0.0) dv_error("no traffic reached the group with adaptivity off");
+      else if (rate[1] < 2.0 * rate[0]) begin
+        dv_error($sformatf("group throughput %0.3f flits a cycle with adaptivity on, %0.3f off, target twice",
+                           rate[1], rate[0]));
+      end
+      tx_agents[minimal].policy = CreditImmediate;
+      drain_and_check();
+    endtask
+
+    // CLOS UP-PORT BALANCE
+    // Clos only. Half the ports are down ports that send at full load to destinations above
+    // this switch, and the other half are up ports. Each packet draws two up ports and takes
+    // the less congested one, so no up port may collect the traffic of the others. We check
+    // each up port's share in every 1000-cycle slice against its fair share, within 40 percent
+    // either way. The herding that the two draws prevent moves about 500 flits at once to one
+    // port, which puts a slice far outside that band, while the random spread of a fair
+    // choice stays well inside it at these counts.
+    task test_up_balance();
+      int unsigned downs;
+      int unsigned ups;
+      int unsigned slices;
+      int unsigned slice;
+      int worst;
+      longint unsigned total;
+      bit [DestW-1:0] dests[$];
+      if (Build != BuildClos) begin
+        dv_error("up_balance needs the Clos build");
+        return;
+      end
+      build_env(1'b0);
+      downs = NumPorts / 2;
+      ups = NumPorts - downs;
+      for (int p = 0; p < NumPorts; p++) cfg.role[p] = p < int'(downs) ? RoleDown : RoleUp;
+      cfg.clos_level = 0;
+      for (int n = 0; n < 64; n++) begin
+        dests.push_back(cfg.make_dest(cfg.my_group, (cfg.my_switch + 1 + rng.below(15)) % 16,
+                                      rng.below(64)));
+      end
+      reset_router();
+      configure_router();
+      bring_up();
+      for (int p = 0; p < NumPorts; p++) begin
+        rx_agents[p].gap_percent = 0;
+        rx_agents[p].max_active  = 2;
+        tx_agents[p].policy = CreditDelay;
+        tx_agents[p].delay_min = 0;
+        tx_agents[p].delay_max = rng.range(10, 60);
+      end
+      slices = 5;
+      slice = 1000;
+      worst = 0;
+      total = 0;
+      for (int n = 0; n < int'(1000 + slices * slice); n++) begin
+        if (n >= 1000 && (n - 1000) % slice == 0) begin
+          if (n > 1000) check_up_slice(downs, ups, (n - 1000) / slice - 1, worst, total);
+          for (int p = 0; p < NumPorts; p++) sb.window_out_flits[p] = 0;
+          sb.window_on = 1'b1;
+        end
+        for (int p = 0; p < int'(downs); p++) begin
+          while (rx_agents[p].queued() < 8) begin
+            bit mclass;
+            bit [1:0] tclass;
+            mclass = rng.chance(50);
+            tclass = 2'(rng.below(4));
+            send(sb.create(p, {tclass, mclass}, make_header(dests[rng.below(dests.size())], mclass,
+                                                              tclass, 1'b0), mix_length()));
+          end
+        end
+        @(posedge clk);
+      end
+      check_up_slice(downs, ups, slices - 1, worst, total);
+      sb.window_on = 1'b0;
+      metrics.push_back($sformatf(
+                        "METRIC %s up_balance up_ports=%0d worst_share_deviation=%0d%% bound=40%% up_throughput=%0.3f %s",
+                        cfg.name(), ups, worst, real'(total) / real'(slices * slice * ups),
+                        choose(worst <= 40, "met", "MISSED")));
+      drain_and_check();
+    endtask
+
+    function void check_up_slice(int unsigned downs, int unsigned ups, int unsigned index,
+                                 inout int worst, inout longint unsigned total);
+      longint unsigned sum;
+      sum = 0;
+      for (int p = downs; p < NumPorts; p++) sum += sb.window_out_flits[p];
+      total += sum;
+      if (sum == 0) begin
+        dv_error($sformatf("slice %0d: nothing left by an up port", index));
+        return;
+      end
+      for (int p = downs; p < NumPorts; p++) begin
+        int deviation;
+        deviation = int'((longint'(sb.window_out_flits[p]) * ups * 100) / longint'(sum)) - 100;
+        if (deviation < 0) deviation = -deviation;
+        if (deviation > worst) worst = deviation;
+        if (deviation > 40) begin
+          dv_error($sformatf("slice %0d: up port %0d carried %0d of %0d flits, fair share %0d",
+                             index, p, sb.window_out_flits[p], sum, sum / ups));
+        end
+      end
+    endfunction
+
+    // A BAD NEIGHBOR UNDER FULL LOAD
+    // Every port offers full load, and packets are damaged in each fault class of the
+    // acceptance test: header check, poison, truncation, overlength, bad VC, unknown
+    // destination, excess credit and link-down mid-packet. Each packet made draws one number
+    // below fault_rate, and the first eight values pick a class, so each class has a chance of
+    // one in fault_rate. The requirement's 500 applies at radix 64. At radix 4 and 16 the runs
+    // are short, so fault_rate defaults to 50 there so that every class occurs many times.
+    // An excess credit is returned on output VC 7, which no packet uses in this test, so
+    // that the sink knows exactly that nothing is outstanding there. A link-down starts once a
+    // packet is half sent at that port and lasts 5 to 100 cycles. A packet cut at the tx by a
+    // link-down is lost as the specification requires and counted as tx link down.
+    bit spare_vc7 = 1'b0;  // no packet may leave on output VC 7
+
+    // With with_link_down clear, the link-down class is left out and the other seven classes
+    // run alone.
+    task test_bad_neighbor(bit with_link_down);
+      int unsigned per_port;
+      int unsigned fault_rate;
+      int unsigned made[NumPorts];
+      int unsigned class_count[8];
+      string class_name[8];
+      int unsigned victim;
+      int unsigned link_state;
+      longint unsigned link_cycle;
+      bit more;
+      int unsigned shown;
+      build_env(1'b1);
+      cfg.force_fault_entries(rng);
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      spare_vc7 = 1'b1;
+      no_loopback = 1'b1;
+      per_port = NumPorts >= 64 ? 2000 : (NumPorts >= 16 ? 1000 : 2500);
+      fault_rate = NumPorts >= 64 ? 500 : 50;
+      void'($value$plusargs("packets=%d", per_port));
+      void'($value$plusargs("fault_rate=%d", fault_rate));
+      class_name = '{"hdr_check", "poison", "truncation", "overlength", "bad_vc",
+                     "unknown_dest", "excess_credit", "link_down"};
+      foreach (class_count[i]) class_count[i] = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        made[p] = 0;
+        rx_agents[p].gap_percent = 0;
+        rx_agents[p].max_active = rng.range(1, 4);
+        tx_agents[p].policy = rng.chance(50) ? CreditImmediate : CreditDelay;
+        tx_agents[p].delay_max = rng.range(0, 30);
+      end
+      link_state = 0;
+      victim = 0;
+      link_cycle = 0;
+
+      while (1) begin
+        more = 1'b0;
+        for (int p = 0; p < NumPorts; p++) begin
+          while (made[p] < per_port && rx_agents[p].queued() < 8) begin
+            okr_packet pkt;
+            int unsigned draw;
+            draw = rng.below(fault_rate);
+            pkt = null;
+            made[p]++;
+            case (draw)
+              0: pkt = fault_packet(p, FaultHdrCheck);
+              1: pkt = fault_packet(p, FaultPoison);
+              2: pkt = fault_packet(p, FaultTruncation);
+              3: pkt = fault_packet(p, FaultOverlength);
+              4: pkt = fault_packet(p, FaultBadVc);
+              5: pkt = fault_packet(p, FaultUnknownDest);
+              6: begin
+                int unsigned port;
+                port = rng.below(NumPorts);
+                if (tx_agents[port].excess_vc < 0 && link_up[port]) begin
+                  tx_agents[port].excess_count = rng.range(1, 15);
+                  tx_agents[port].excess_vc = 7;
+                  sb.expect_counts.add_cause(port, CauseExcessCredit);
+                  class_count[6]++;
+                end
+              end
+              7: begin
+                if (with_link_down && link_state == 0) begin
+                  victim = p;
+                  link_state = 1;
+                  link_cycle = cycle + 300;
+                end
+              end
+              default: ;
+            endcase
+            if (pkt != null) begin
+              send(pkt);
+              class_count[draw]++;
+              // A good packet on the same VC closes the truncated one
+              if (draw == 2) begin
+                okr_packet closer;
+                for (int attempt = 0; attempt < 50; attempt++) begin
+                  closer = random_packet(p, random_length());
+                  if (closer != null && closer.in_vc == pkt.in_vc) break;
+                  closer = null;
+                end
+                if (closer != null) send(closer);
+              end
+            end else begin
+              pkt = random_packet(p, mix_length());
+              if (pkt != null) send(pkt);
+            end
+          end
+          if (made[p] < per_port || !rx_agents[p].idle()) more = 1'b1;
+        end
+
+        // Link-down mid-packet at one port at a time
+        case (link_state)
+          1: begin
+            bit midway;
+            midway = 1'b0;
+            for (int v = 0; v < NumVcs; v++) begin
+              if (rx_agents[victim].active[v] != null && rx_agents[victim].position[v] != 0)
+                midway = 1'b1;
+            end
+            if (midway || cycle >= link_cycle) begin
+              rx_agents[victim].want_up = 1'b0;
+              $display("tb_router: cycle %0d link down at port %0d", cycle, victim);
+              class_count[7]++;
+              link_cycle = cycle + rng.range(5, 100);
+              link_state = 2;
+            end
+          end
+          2: begin
+            if (cycle >= link_cycle) begin
+              rx_agents[victim].want_up = 1'b1;
+              link_cycle = cycle + 5000;
+              link_state = 3;
+            end
+          end
+          3: begin
+            if (link_up[victim]) link_state = 0;
+            else if (cycle >= link_cycle) begin
+              dv_error($sformatf("port %0d: link not back up 5000 cycles after link-down", victim));
+              link_state = 0;
+            end
+          end
+          default: ;
+        endcase
+        if (!more && link_state == 0) break;
+        @(posedge clk);
+      end
+
+      // Drain, then the exact end checks over APB. A good packet may only be lost by being cut
+      // at the pins of a port whose link went down, so every counter is checked exactly.
+      wait_settled();
+      shown = 0;
+      foreach (sb.pkts[id]) begin
+        okr_packet pkt;
+        pkt = sb.pkts[id];
+        if (pkt.pred.fate == FateDeliver && pkt.sent && !pkt.started && shown < 10) begin
+          dv_error($sformatf("good packet lost without a flit at the pins (header sent at %0d): %s",
+                             pkt.hdr_cycle, pkt.describe()));
+          shown++;
+        end
+      end
+      sb.settle_lost();
+      if (sb.lost_total != 0) dv_error($sformatf("%0d good packets lost", sb.lost_total));
+      for (int p = 0; p < NumPorts; p++) sb.link_downs[p] = 0;
+      wait_cycles(32);
+      drain_and_check();
+      for (int i = 0; i < 8; i++) begin
+        metrics.push_back($sformatf("METRIC %s bad_neighbor_%s damaged=%0d rate=1/%0d",
+                                    cfg.name(), class_name[i], class_count[i], fault_rate));
+        if (class_count[i] == 0 && (i != 7 || with_link_down)) begin
+          dv_error($sformatf("fault class %s never occurred", class_name[i]));
+        end
+      end
+      metrics.push_back($sformatf("METRIC %s bad_neighbor packets=%0d delivered=%0d lost_at_link_down=%0d",
+                                  cfg.name(), sb.next_id - 1, sb.delivered_pkts, sb.lost_total));
+    endtask
+
+    // A NEIGHBOR THAT IGNORES CREDITS
+    // One input's neighbor first fills the input buffer toward a stopped output on every legal
+    // VC, then sends packets on random VCs and lengths without regard to its credits. With the
+    // output stopped nothing leaves the buffer, so every such packet finds no slot and must be
+    // an overrun, counted once and never credited, while the other inputs carry good traffic
+    // to the other outputs. When the output resumes, everything that was accepted arrives.
+    bit spare_stop;
+
+    task spare_traffic(int unsigned in_port, int unsigned stuck);
+      while (!spare_stop) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          int unsigned out_port;
+          if (p == in_port || rx_agents[p].queued() >= 3 || !rng.chance(40)) continue;
+          out_port = rng.below(NumPorts);
+          if (out_port == stuck) continue;
+          send(uniform_packet(p, out_port, random_length(), 1'b0));
+        end
+        @(posedge clk);
+      end
+    endtask
+
+    task test_overrun();
+      int unsigned in_port;
+      int unsigned stuck;
+      int unsigned legal[$];
+      int unsigned bad_count;
+      int unsigned bad_flits;
+      int unsigned owned;
+      build_env(1'b0);
+      in_port = rng.below(NumPorts);
+      stuck = other_port(in_port);
+      if (Build == BuildDragonfly) cfg.role[in_port] = RoleLocal;
+      cfg.wdog_timeout[stuck] = 0;
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      rx_agents[in_port].max_active = 4;
+      for (int v = 0; v < NumVcs; v++) if (cfg.in_vc_legal(in_port, v)) legal.push_back(v);
+      spare_stop = 1'b0;
+      fork
+        spare_traffic(in_port, stuck);
+      join_none
+
+      // Fill with credits on every legal VC
+      tx_agents[stuck].policy = CreditStop;
+      for (int n = 0; n < 120; n++) begin
+        foreach (legal[i]) send(vc_packet(in_port, legal[i], stuck, 1));
+      end
+      wait_input_still(in_port, 400);
+      owned = 0;
+      for (int v = 0; v < NumVcs; v++) owned += rx_agents[in_port].outstanding[v];
+      if (owned != legal.size() * VcReserve + SharedSlots) begin
+        dv_error($sformatf("input %0d holds %0d slots after the fill, expected %0d", in_port, owned,
+                           legal.size() * VcReserve + SharedSlots));
+      end
+      apb_read_expect(port_addr(in_port, OffBufStatus), 32'h01FF_01FF, buf_status(owned),
+                      "BUF_STATUS after the fill");
+
+      // Packets without credits, ahead of whatever still waits on their VC
+      bad_count = 0;
+      bad_flits = 0;
+      for (int n = 0; n < 40; n++) begin
+        okr_packet bad;
+        int unsigned vc;
+        vc  = legal[rng.below(legal.size())];
+        bad = vc_packet(in_port, vc, rng.chance(50) ? stuck : other_port(in_port), random_length());
+        if (rx_agents[in_port].shared_in_use() < int'(SharedSlots) ||
+            rx_agents[in_port].outstanding[vc] < int'(VcReserve)) begin
+          continue;  // a slot is free for this VC, so it would not be an overrun
+        end
+        bad.fault = FaultOverrun;
+        bad.ignore_credits = 1'b1;
+        bad.uncredited = bad.nflits;
+        sb.commit(bad);
+        rx_agents[in_port].queue[vc].push_front(bad);
+        bad_count++;
+        bad_flits += bad.nflits;
+        if (rng.chance(30)) wait_sent(bad, 2000, "overrun packet");
+      end
+      wait_input_still(in_port, 300);
+      apb_read_expect(port_addr(in_port, OffCountCause + 4 * CauseOverrun), 32'hFFFF_FFFF,
+                      32'(bad_count), "COUNT_CAUSE[9] after packets without credits");
+      apb_read_expect(port_addr(in_port, OffBufStatus), 32'h01FF_01FF, buf_status(owned),
+                      "BUF_STATUS after packets without credits");
+      metrics.push_back($sformatf("METRIC %s overrun packets=%0d flits=%0d buffer_owned=%0d",
+                                  cfg.name(), bad_count, bad_flits, owned));
+      if (bad_count == 0) dv_error("no packet was sent without credits");
+
+      // The output resumes
+      tx_agents[stuck].policy = CreditImmediate;
+      wait_quiet();
+      spare_stop = 1'b1;
+      wait_cycles(2);
+      drain_and_check();
+    endtask
+
   endclass
 
   // MAIN
@@ -2579,6 +3030,11 @@ module tb_router #(
       "commit_race": tests.test_commit_race();
       "reservation_boundary": tests.test_reservation_boundary();
       "log_lost": tests.test_log_lost();
+      "adaptive_detour": tests.test_adaptive_detour();
+      "up_balance": tests.test_up_balance();
+      "bad_neighbor": tests.test_bad_neighbor(1'b1);
+      "bad_neighbor_links_up": tests.test_bad_neighbor(1'b0);
+      "overrun": tests.test_overrun();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

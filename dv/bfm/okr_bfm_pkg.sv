@@ -33,6 +33,7 @@ package okr_bfm_pkg;
     int unsigned     gap_percent;
     int unsigned     settle_cycles;
     bit              want_up;
+    bit              ready_may_fall;  // the test sets port reset, which ends the session
     bit              link_up;
     longint unsigned up_cycle;
     longint unsigned down_cycle;
@@ -52,6 +53,7 @@ package okr_bfm_pkg;
       gap_percent = 0;
       settle_cycles = 4;
       want_up = 1'b0;
+      ready_may_fall = 1'b0;
       link_up = 1'b0;
       up_cycle = 0;
       down_cycle = 0;
@@ -175,8 +177,8 @@ package okr_bfm_pkg;
       end else if (link_up && !ready) begin
         link_up = 1'b0;
         take_down(cycle);
-        if (cycle > up_cycle + 1) dv_error($sformatf("rx %0d: ready_o fell during a session", port));
-        else sb.link_downs[port]--;  // no session was made
+        if (cycle <= up_cycle + 1) sb.link_downs[port]--;  // no session was made
+        else if (!ready_may_fall) dv_error($sformatf("rx %0d: ready_o fell during a session", port));
       end
       link_up_out = link_up;
       if (!link_up || cycle < up_cycle + settle_cycles) return;
@@ -241,7 +243,6 @@ package okr_bfm_pkg;
     bit              open        [NumVcs];
     int unsigned     current_id  [NumVcs];
     int unsigned     index       [NumVcs];
-    localparam int unsigned DownGrace = 4;
     bit              link_q;
     bit              cut_pending;
     longint unsigned down_cycle;
@@ -304,7 +305,7 @@ package okr_bfm_pkg;
       int shared_used;
       longint unsigned when;
       vc = flit.vc;
-      if (!link_q && cycle > down_cycle + DownGrace) begin
+      if (!link_q) begin
         dv_error($sformatf("tx %0d: flit sent while the link is down", port));
       end
       if (flit.poison) dv_error($sformatf("tx %0d vc %0d: poison set on a tx flit", port, vc));
@@ -374,8 +375,8 @@ package okr_bfm_pkg;
       link_q = link_up;
       if (flit.valid) receive(cycle, flit);
 
-      // Flits already in the router's output registers may follow the link-down
-      if (cut_pending && cycle >= down_cycle + DownGrace) begin
+      // tx_flit_o.valid is gated by link_up_i in the same cycle, so nothing follows the link-down
+      if (cut_pending) begin
         for (int v = 0; v < NumVcs; v++) begin
           if (open[v]) sb.tx_cut(port, current_id[v]);
           open[v] = 1'b0;

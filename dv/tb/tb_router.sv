@@ -713,7 +713,10 @@ module tb_router #(
                 tx_agents[p].policy = CreditRate;
                 tx_agents[p].rate_period = rng.range(2, 6);
               end
-              default: tx_agents[p].policy = CreditStop;
+              // A sink never stops for two windows in a row, so that no stall reaches the
+              // watchdog timeout, which would drain good packets as the specification allows.
+              default:
+              tx_agents[p].policy = (tx_agents[p].policy == CreditStop) ? CreditImmediate : CreditStop;
             endcase
           end
           next_policy = cycle + rng.range(100, 300);
@@ -721,6 +724,11 @@ module tb_router #(
 
         if (!inject_step()) break;
         @(posedge clk);
+      end
+
+      // A sink left stopped would stall past the watchdog timeout while the inputs drain
+      for (int p = 0; p < NumPorts; p++) begin
+        if (tx_agents[p].policy == CreditStop) tx_agents[p].policy = CreditImmediate;
       end
     endtask
 
@@ -1212,11 +1220,10 @@ module tb_router #(
     endtask
 
     // Every other input sends to one output at full load, and each must be served. Each input
-    // must get at least half of its fair share of the output. The specification gives no
-    // number for the grant bound, so we check a loose one that round robin or age order at
-    // every stage implies: between two packets of one input, the output carries at most one
-    // maximum packet of every (input, VC) pair (gap_bound). It catches an input that stalls,
-    // not a merely uneven share.
+    // must get at least half of its fair share of the output. The gap check is a testbench
+    // bound, not one of the specification: between two packets of one input, the output
+    // carries at most one maximum packet of every (input, VC) pair (gap_bound). It is loose on
+    // purpose, and catches an input that stalls rather than a merely uneven share.
     task test_hotspot();
       int unsigned target;
       int unsigned warmup;
@@ -1281,7 +1288,7 @@ module tb_router #(
                         "METRIC %s hotspot output=%0d accepted=%0.4f per_input_flits_min=%0d max=%0d floor=%0d window=%0d",
                         cfg.name(), target, real'(sb.window_tx_flits) / real'(window), least, most,
                         share_floor, window));
-      metrics.push_back($sformatf("METRIC %s hotspot_gap worst=%0d bound=%0d %s", cfg.name(),
+      metrics.push_back($sformatf("METRIC %s hotspot_gap worst=%0d testbench_bound=%0d %s", cfg.name(),
                                   gap_worst, gap_bound, choose(gap_worst <= gap_bound, "met",
                                                                "MISSED")));
       drain_and_check();
@@ -1900,6 +1907,7 @@ module tb_router #(
       wait_cycles(2);
 
       // Port reset while the link is still up, then the link layer drops the link
+      rx_agents[victim].ready_may_fall = 1'b1;
       apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h01});
       wait_cycles(6);
       credit_watch = 1'b1;
@@ -1962,6 +1970,7 @@ module tb_router #(
         waited++;
       end
       if (!link_up[victim]) dv_error($sformatf("port %0d: link not back after port reset", victim));
+      rx_agents[victim].ready_may_fall = 1'b0;
 
       // Everything runs again, to and from the victim
       traffic_stop = 1'b1;
@@ -2738,6 +2747,7 @@ module tb_router #(
       longint unsigned link_cycle;
       bit more;
       int unsigned shown;
+      int unsigned drained_at_down;
       build_env(1'b1);
       cfg.force_fault_entries(rng);
       reset_router();
@@ -2871,7 +2881,19 @@ module tb_router #(
         end
       end
       sb.settle_lost();
-      if (sb.lost_total != 0) dv_error($sformatf("%0d good packets lost", sb.lost_total));
+      drained_at_down = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        bit [31:0] drained;
+        if (sb.link_downs[p] == 0) continue;
+        apb_read(port_addr(p, OffCountCause + 4 * CauseDrain), drained);
+        drained_at_down += drained;
+      end
+      metrics.push_back($sformatf("METRIC %s bad_neighbor good_lost=%0d drained_at_ports_that_went_down=%0d",
+                                  cfg.name(), sb.lost_total, drained_at_down));
+      if (sb.lost_total != 0) begin
+        dv_error($sformatf("%0d good packets lost, %0d drained by the watchdog at ports whose link went down",
+                           sb.lost_total, drained_at_down));
+      end
       for (int p = 0; p < NumPorts; p++) sb.link_downs[p] = 0;
       wait_cycles(32);
       drain_and_check();

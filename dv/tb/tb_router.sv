@@ -381,6 +381,7 @@ module tb_router #(
         pkt = sb.create(in_port, in_vc,
                         make_header(dest, mclass, tclass, !no_ordered && rng.chance(25)), len);
         if (pkt.pred.fate != FateDeliver) continue;
+        if (spare_vc7 && Build == BuildClos && {tclass, mclass} == 3'd7) continue;
         if (no_loopback && pkt.pred.legal[in_port*NumVcs+:NumVcs] != '0) continue;
         return pkt;
       end
@@ -723,6 +724,11 @@ module tb_router #(
 
         if (!inject_step()) break;
         @(posedge clk);
+      end
+
+      // A sink left stopped would stall past the watchdog timeout while the inputs drain
+      for (int p = 0; p < NumPorts; p++) begin
+        if (tx_agents[p].policy == CreditStop) tx_agents[p].policy = CreditImmediate;
       end
     endtask
 
@@ -1213,27 +1219,42 @@ module tb_router #(
       drain_and_check();
     endtask
 
-    // Every input sends to one output at full load; each must be served.
+    // Every other input sends to one output at full load, and each must be served. Each input
+    // must get at least half of its fair share of the output. The gap check is a testbench
+    // bound, not one of the specification: between two packets of one input, the output
+    // carries at most one maximum packet of every (input, VC) pair (gap_bound). It is loose on
+    // purpose, and catches an input that stalls rather than a merely uneven share.
     task test_hotspot();
       int unsigned target;
       int unsigned warmup;
       int unsigned window;
+      int unsigned senders;
       longint unsigned least;
       longint unsigned most;
+      longint unsigned gap_worst;
+      longint unsigned gap_bound;
+      longint unsigned share_floor;
       build_env(1'b0);
       reset_router();
       configure_router();
       bring_up();
       target = rng.below(NumPorts);
+      senders = NumPorts - 1;
       warmup = 1000;
       window = 4000;
+      gap_bound = NumPorts * NumVcs * MaxPktFlits;
+      share_floor = window / senders / 2;
       for (int p = 0; p < NumPorts; p++) begin
         rx_agents[p].gap_percent = 0;
         rx_agents[p].max_active  = 2;
       end
       for (int n = 0; n < int'(warmup + window); n++) begin
-        if (n == int'(warmup)) sb.window_on = 1'b1;
+        if (n == int'(warmup)) begin
+          sb.window_on = 1'b1;
+          for (int p = 0; p < NumPorts; p++) sb.window_last_header[p] = cycle;
+        end
         for (int p = 0; p < NumPorts; p++) begin
+          if (p == target) continue;
           while (rx_agents[p].queued() < 8) begin
             send(uniform_packet(p, target, mix_length(), 1'b0));
           end
@@ -1241,60 +1262,78 @@ module tb_router #(
         @(posedge clk);
       end
       sb.window_on = 1'b0;
-      least = sb.window_in_flits[0];
-      most = sb.window_in_flits[0];
-      for (int p = 1; p < NumPorts; p++) begin
-        if (sb.window_in_flits[p] < least) least = sb.window_in_flits[p];
-        if (sb.window_in_flits[p] > most) most = sb.window_in_flits[p];
-      end
-      metrics.push_back($sformatf(
-                        "METRIC %s hotspot output=%0d accepted=%0.4f per_input_flits_min=%0d max=%0d window=%0d",
-                        cfg.name(),
-                        target,
-                        real'(sb.window_tx_flits) / real'(window),
-                        least,
-                        most,
-                        window
-                        ));
+
+      // Service by input over the window, with the gap still open at its end
+      least = 0;
+      most = 0;
+      gap_worst = 0;
       for (int p = 0; p < NumPorts; p++) begin
-        if (sb.window_in_flits[p] == 0) begin
-          dv_error($sformatf("input %0d got nothing to output %0d in %0d cycles", p, target, window));
+        longint unsigned gap;
+        if (p == target) continue;
+        gap = sb.window_gap_max[p];
+        if (cycle - sb.window_last_header[p] > gap) gap = cycle - sb.window_last_header[p];
+        if (gap > gap_worst) gap_worst = gap;
+        if (least == 0 || sb.window_in_flits[p] < least) least = sb.window_in_flits[p];
+        if (sb.window_in_flits[p] > most) most = sb.window_in_flits[p];
+        if (sb.window_in_flits[p] < share_floor) begin
+          dv_error($sformatf("input %0d: %0d flits to output %0d in %0d cycles, less than %0d",
+                             p, sb.window_in_flits[p], target, window, share_floor));
+        end
+        if (gap > gap_bound) begin
+          dv_error($sformatf("input %0d: %0d cycles without a packet at output %0d, bound %0d",
+                             p, gap, target, gap_bound));
         end
       end
+      metrics.push_back($sformatf(
+                        "METRIC %s hotspot output=%0d accepted=%0.4f per_input_flits_min=%0d max=%0d floor=%0d window=%0d",
+                        cfg.name(), target, real'(sb.window_tx_flits) / real'(window), least, most,
+                        share_floor, window));
+      metrics.push_back($sformatf("METRIC %s hotspot_gap worst=%0d testbench_bound=%0d %s", cfg.name(),
+                                  gap_worst, gap_bound, choose(gap_worst <= gap_bound, "met",
+                                                               "MISSED")));
       drain_and_check();
     endtask
 
-    // A neighbor stops returning credits. Its packets must be discarded within the watchdog
-    // timeout plus 64 cycles, and the other outputs must keep their rate within 5 percent.
-    longint unsigned drain_seen;
-    longint unsigned drain_checked;
-    bit              drain_poll_stop;
+    // STUCK OUTPUT
+    // The neighbor behind one output stops returning credits (StuckCredits), its link goes down
+    // and stays down (StuckLinkDown, DR-5), or it stops and resumes while the output drains
+    // (StuckResume, DR-2). Packets for that output must be discarded within the watchdog
+    // timeout plus 64 cycles, and in the first two forms the other outputs must keep their
+    // rate within 5 percent of a fault-free window with the same traffic. The first discard is
+    // seen at irq_o with only the drain cause enabled, so the figure includes the interrupt's
+    // own delay.
+    typedef enum int {
+      StuckCredits,
+      StuckLinkDown,
+      StuckResume
+    } stuck_mode_e;
 
-    task poll_drain(int unsigned port);
-      bit [31:0] count;
-      drain_seen = 0;
-      drain_checked = cycle;
-      while (!drain_poll_stop) begin
-        apb_read(port_addr(port, OffCountCause + 4 * CauseDrain), count);
-        if (count != 0) begin
-          drain_seen = cycle;
+    longint unsigned drain_irq_cycle;
+    bit              drain_watch_stop;
+
+    task watch_drain_irq();
+      drain_irq_cycle = 0;
+      while (!drain_watch_stop) begin
+        @(negedge clk);
+        if (irq) begin
+          drain_irq_cycle = cycle;
           break;
         end
-        drain_checked = cycle;
       end
     endtask
 
+    // Load is a percentage of flits, and the 1/5/9 mix averages five flits a packet.
     task stuck_traffic(int unsigned cycles, int unsigned stuck, int unsigned load,
-                                 bit [63:0] traffic_seed);
+                       bit [63:0] traffic_seed, bit skip_stuck_input);
       okr_rng saved;
       saved = rng;
       rng   = new(traffic_seed);
       for (int n = 0; n < int'(cycles); n++) begin
         for (int p = 0; p < NumPorts; p++) begin
-          // Load is a percentage of flits, and the 1/5/9 mix averages five flits a packet
           if (rx_agents[p].queued() < 4 && rng.below(500) < load) begin
             int unsigned out_port;
             out_port = rng.below(NumPorts);
+            if (skip_stuck_input && p == stuck) continue;
             send(uniform_packet(p, out_port, mix_length(), out_port == stuck));
           end
         end
@@ -1303,7 +1342,7 @@ module tb_router #(
       rng = saved;
     endtask
 
-    task test_stuck_output();
+    task test_stuck_output(stuck_mode_e mode);
       int unsigned stuck;
       int unsigned timeout;
       int unsigned window;
@@ -1311,13 +1350,17 @@ module tb_router #(
       longint unsigned base[NumPorts];
       longint unsigned stop_cycle;
       longint unsigned last_credit;
+      longint unsigned resume_cycle;
+      longint unsigned credit_before_resume;
       bit [63:0] traffic_seed;
+      bit skip_input;
       int worst;
       build_env(1'b0);
       stuck = rng.below(NumPorts);
       timeout = 256;
       window = 10000;
       load = 40;
+      skip_input = mode == StuckLinkDown;
       cfg.wdog_timeout[stuck] = timeout;
       reset_router();
       configure_router();
@@ -1328,88 +1371,100 @@ module tb_router #(
         rx_agents[p].gap_percent = 0;
         rx_agents[p].max_active  = 1;
       end
+      apb_write(AddrIrqEnable, 32'h1 << CauseDrain);
 
       // Fault-free reference window
-      stuck_traffic(1000, stuck, load, rng.next64());
+      stuck_traffic(1000, stuck, load, rng.next64(), skip_input);
       sb.window_on = 1'b1;
-      stuck_traffic(window, stuck, load, traffic_seed);
+      stuck_traffic(window, stuck, load, traffic_seed, skip_input);
       sb.window_on = 1'b0;
       for (int p = 0; p < NumPorts; p++) begin
         base[p] = sb.window_out_flits[p];
         sb.window_out_flits[p] = 0;
       end
+      if (irq) dv_error("irq_o high before any output was stuck");
 
-      // Same traffic with one output stuck
+      // Same traffic with the fault
       sb.mark_stuck(stuck);
-      tx_agents[stuck].policy = CreditStop;
+      if (mode == StuckLinkDown) rx_agents[stuck].want_up = 1'b0;
+      else tx_agents[stuck].policy = CreditStop;
       stop_cycle = cycle;
-      drain_poll_stop = 1'b0;
+      drain_watch_stop = 1'b0;
+      resume_cycle = 0;
+      credit_before_resume = 0;
       fork
-        poll_drain(stuck);
+        watch_drain_irq();
       join_none
       sb.window_on = 1'b1;
-      stuck_traffic(window, stuck, load, traffic_seed);
+      if (mode == StuckResume) begin
+        // Credits return a few cycles into the drain, with 9-flit packets in the mix
+        fork
+          begin
+            while (drain_irq_cycle == 0 && cycle < stop_cycle + 4 * timeout) @(posedge clk);
+            wait_cycles(rng.range(1, 24));
+            credit_before_resume = tx_agents[stuck].last_credit[0];
+            tx_agents[stuck].policy = CreditImmediate;
+            resume_cycle = cycle;
+          end
+        join_none
+      end
+      stuck_traffic(window, stuck, load, traffic_seed, skip_input);
       sb.window_on = 1'b0;
-      drain_poll_stop = 1'b1;
+      drain_watch_stop = 1'b1;
       wait_cycles(16);
-      last_credit = tx_agents[stuck].last_credit[0];
+      last_credit = mode == StuckResume ? credit_before_resume : tx_agents[stuck].last_credit[0];
       if (last_credit < stop_cycle - 2) last_credit = stop_cycle;
       metrics.push_back($sformatf(
-                        "METRIC %s stuck_output port=%0d timeout=%0d first_drain_after_last_credit=%0d (seen by APB poll, previous poll at %0d) target<=%0d %s",
-                        cfg.name(),
-                        stuck,
-                        timeout,
-                        drain_seen - last_credit,
-                        drain_checked - last_credit,
-                        timeout + 64,
-                        choose(
-                            drain_seen != 0 && drain_seen - last_credit <= timeout + 64,
-                            "met",
-                            "MISSED"
-                        )
-                        ));
-      if (drain_seen == 0)
-        dv_error($sformatf("port %0d: no drain count after its credits stopped", stuck));
-      else if (drain_seen - last_credit > timeout + 64) begin
-        dv_error($sformatf(
-                 "port %0d: first drain seen %0d cycles after the last credit, limit %0d",
-                 stuck,
-                 drain_seen - last_credit,
-                 timeout + 64
-                 ));
+                        "METRIC %s %s port=%0d timeout=%0d first_drain_after_last_credit=%0d (seen at irq_o) target<=%0d %s",
+                        cfg.name(), test_name, stuck, timeout, drain_irq_cycle - last_credit,
+                        timeout + 64, choose(drain_irq_cycle != 0 &&
+                                             drain_irq_cycle - last_credit <= timeout + 64,
+                                             "met", "MISSED")));
+      if (drain_irq_cycle == 0) begin
+        dv_error($sformatf("port %0d: no drain seen at irq_o after its credits stopped", stuck));
+      end else if (drain_irq_cycle - last_credit > timeout + 64) begin
+        dv_error($sformatf("port %0d: first drain seen %0d cycles after the last credit, limit %0d",
+                           stuck, drain_irq_cycle - last_credit, timeout + 64));
       end
-      worst = 0;
-      for (int p = 0; p < NumPorts; p++) begin
-        int change;
-        if (p == stuck || base[p] == 0) continue;
-        change = int'((longint'(sb.window_out_flits[p]) - longint'(base[p])) * 1000 /
-                      longint'(base[p]));
-        if (change < 0) change = -change;
-        if (change > worst) worst = change;
-        if (change > 50) begin
-          dv_error($sformatf(
-                   "output %0d: %0d flits with port %0d stuck, %0d without",
-                   p,
-                   sb.window_out_flits[p],
-                   stuck,
-                   base[p]
-                   ));
-        end
-      end
-      metrics.push_back($sformatf(
-                        "METRIC %s stuck_output other_outputs_worst_change=%0.1f%% window=%0d target<=5%% %s",
-                        cfg.name(),
-                        real'(worst) / 10.0,
-                        window,
-                        choose(
-                            worst <= 50, "met", "MISSED"
-                        )
-                        ));
 
-      // Credits return, drain ends, and whatever is left is delivered
+      // Rate of the other outputs
+      if (mode != StuckResume) begin
+        worst = 0;
+        for (int p = 0; p < NumPorts; p++) begin
+          int change;
+          if (p == stuck || base[p] == 0) continue;
+          change = int'((longint'(sb.window_out_flits[p]) - longint'(base[p])) * 1000 /
+                        longint'(base[p]));
+          if (change < 0) change = -change;
+          if (change > worst) worst = change;
+          if (change > 50) begin
+            dv_error($sformatf("output %0d: %0d flits with port %0d stuck, %0d without", p,
+                               sb.window_out_flits[p], stuck, base[p]));
+          end
+        end
+        metrics.push_back($sformatf(
+                          "METRIC %s %s other_outputs_worst_change=%0.1f%% window=%0d target<=5%% %s",
+                          cfg.name(), test_name, real'(worst) / 10.0, window,
+                          choose(worst <= 50, "met", "MISSED")));
+      end else begin
+        if (resume_cycle == 0) dv_error("the neighbor never resumed");
+        metrics.push_back($sformatf("METRIC %s %s resumed_after_first_drain=%0d", cfg.name(),
+                                    test_name, resume_cycle - drain_irq_cycle));
+      end
+
+      // The neighbor is back, drain ends, and whatever is left is delivered
+      if (mode == StuckLinkDown) begin
+        rx_agents[stuck].want_up = 1'b1;
+        wait_link(stuck, 5000);
+      end
       tx_agents[stuck].policy = CreditImmediate;
       wait_cycles(4000);
       sb.settle_drained();
+
+      // Every loss at the stuck port is known here, cut at the pins or drained, so its counters
+      // are checked exactly rather than with the allowance for link-down losses.
+      sb.link_downs[stuck] = 0;
+      apb_write(AddrIrqEnable, 32'h0);
       drain_and_check();
     endtask
 
@@ -1852,6 +1907,7 @@ module tb_router #(
       wait_cycles(2);
 
       // Port reset while the link is still up, then the link layer drops the link
+      rx_agents[victim].ready_may_fall = 1'b1;
       apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h01});
       wait_cycles(6);
       credit_watch = 1'b1;
@@ -1914,6 +1970,7 @@ module tb_router #(
         waited++;
       end
       if (!link_up[victim]) dv_error($sformatf("port %0d: link not back after port reset", victim));
+      rx_agents[victim].ready_may_fall = 1'b0;
 
       // Everything runs again, to and from the victim
       traffic_stop = 1'b1;
@@ -1934,6 +1991,1017 @@ module tb_router #(
                         ));
       if (sb.expect_counts.cause[victim][CauseLinkDown] == 0)
         dv_error("no packet was open at the port reset");
+      drain_and_check();
+    endtask
+
+
+    // DIRECTED PACKETS AND WAITS
+    // A packet on a chosen input VC to one output of the uniform setup. The header carries
+    // the VC's classes, so the output VC follows the input VC where the build allows it.
+    function okr_packet vc_packet(int unsigned in_port, int unsigned in_vc, int unsigned out_port,
+                                  int unsigned len);
+      bit mclass;
+      bit [1:0] tclass;
+      if (Build == BuildClos) {tclass, mclass} = 3'(in_vc);
+      else begin
+        mclass = in_vc[2];
+        tclass = 2'(rng.below(4));
+      end
+      return sb.create(in_port, in_vc, make_header(cfg.dest_for_port(out_port), mclass, tclass,
+                                                   1'b0), len);
+    endfunction
+
+    function void shuffle(ref int unsigned values[$]);
+      for (int i = values.size() - 1; i > 0; i--) begin
+        int unsigned j;
+        int unsigned held;
+        j = rng.below(i + 1);
+        held = values[i];
+        values[i] = values[j];
+        values[j] = held;
+      end
+    endfunction
+
+    function int unsigned port_in_other_column(int unsigned port);
+      int unsigned choices[$];
+      for (int p = 0; p < NumPorts; p++) if (p % NumCols != port % NumCols) choices.push_back(p);
+      return choices[rng.below(choices.size())];
+    endfunction
+
+    task wait_sent(okr_packet pkt, int unsigned limit, string what);
+      int unsigned waited;
+      waited = 0;
+      while (!pkt.sent && waited < limit) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!pkt.sent) dv_error($sformatf("%s: not sent in %0d cycles: %s", what, limit, pkt.describe()));
+    endtask
+
+    task wait_link(int unsigned port, int unsigned limit);
+      int unsigned waited;
+      waited = 0;
+      while (!link_up[port] && waited < limit) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!link_up[port]) begin
+        dv_error($sformatf("port %0d: link not up %0d cycles after the link layer asked (ready %0d)",
+                           port, limit, ready[port]));
+      end
+    endtask
+
+    // Waits until an input has neither sent a flit nor seen a credit for the given time.
+    task wait_input_still(int unsigned port, int unsigned quiet_cycles);
+      longint unsigned sent;
+      longint unsigned back;
+      int unsigned quiet;
+      quiet = 0;
+      for (int n = 0; n < 50000 && quiet < quiet_cycles; n++) begin
+        sent = rx_agents[port].sent_flits;
+        back = rx_agents[port].credits_back;
+        @(posedge clk);
+        if (rx_agents[port].sent_flits == sent && rx_agents[port].credits_back == back) quiet++;
+        else quiet = 0;
+      end
+      if (quiet < quiet_cycles) dv_error($sformatf("input %0d never went still", port));
+    endtask
+
+    // Waits until a sink has received nothing for the given time.
+    task wait_output_still(int unsigned port, int unsigned quiet_cycles);
+      longint unsigned seen;
+      int unsigned quiet;
+      quiet = 0;
+      for (int n = 0; n < 50000 && quiet < quiet_cycles; n++) begin
+        seen = tx_agents[port].flits_seen;
+        @(posedge clk);
+        if (tx_agents[port].flits_seen == seen) quiet++;
+        else quiet = 0;
+      end
+      if (quiet < quiet_cycles) dv_error($sformatf("output %0d never went still", port));
+    endtask
+
+    function bit [31:0] buf_status(int unsigned owned);
+      return {7'h0, 9'(IbufSlots - owned), 7'h0, 9'(owned)};
+    endfunction
+
+    // TAIL LOST BEFORE LINK-DOWN
+    // A packet loses its tail in the link, and the link goes down before the open-packet
+    // timeout. The packet is still open when the session ends, so it counts once as link down
+    // at its input and never as truncation, and its VC carries a new packet in the next session.
+    task test_tail_lost();
+      int unsigned rounds;
+      int unsigned cut_total;
+      build_env(1'b0);
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      rounds   = 6;
+      cut_total = 0;
+      for (int round = 0; round < int'(rounds); round++) begin
+        int unsigned victim;
+        int unsigned legal[$];
+        int unsigned lossy;
+        okr_packet cut[$];
+        victim = rng.below(NumPorts);
+        for (int v = 0; v < NumVcs; v++) if (cfg.in_vc_legal(victim, v)) legal.push_back(v);
+        shuffle(legal);
+        lossy = 1 + rng.below(legal.size() < 3 ? legal.size() : 3);
+        traffic_stop = 1'b0;
+        fork
+          other_traffic(victim, 1'b0);
+        join_none
+
+        // Good packets, then on each lossy VC a packet that loses its tail
+        for (int i = 0; i < int'(lossy); i++) begin
+          okr_packet pkt;
+          for (int n = 0; n < int'(rng.below(3)); n++) begin
+            send(vc_packet(victim, legal[i], other_port(victim), random_length()));
+          end
+          pkt = vc_packet(victim, legal[i], other_port(victim), rng.range(2, MaxPktFlits));
+          pkt.fault = FaultTruncation;
+          pkt.nflits = pkt.len - 1;
+          send(pkt);
+          cut.push_back(pkt);
+        end
+        foreach (cut[i]) wait_sent(cut[i], 3000, "tail-lost packet");
+
+        // Down within the open-packet timeout, so the packets are still open
+        wait_cycles(rng.chance(30) ? 0 : rng.range(1, 40));
+        rx_agents[victim].want_up = 1'b0;
+        cut_total += cut.size();
+        $display("tb_router: cycle %0d link down at port %0d with %0d tails lost", cycle, victim,
+                 cut.size());
+        wait_cycles(rng.range(5, 60));
+        rx_agents[victim].want_up = 1'b1;
+        wait_link(victim, 3000);
+        for (int i = 0; i < int'(lossy); i++) begin
+          send_and_wait(vc_packet(victim, legal[i], other_port(victim), random_length()));
+        end
+        traffic_stop = 1'b1;
+        wait_quiet();
+      end
+
+      // No traffic went to a port while its link was down, so nothing was lost at a tx
+      for (int p = 0; p < NumPorts; p++) begin
+        apb_read_expect(port_addr(p, OffCountCause + 4 * CauseDrain), 32'hFFFF_FFFF, 32'h0,
+                        $sformatf("port %0d COUNT_CAUSE[15]", p));
+        apb_read_expect(port_addr(p, OffCountCause + 4 * CauseTxLinkDown), 32'hFFFF_FFFF, 32'h0,
+                        $sformatf("port %0d COUNT_CAUSE[16]", p));
+      end
+      metrics.push_back($sformatf("METRIC %s tail_lost rounds=%0d tails_lost=%0d", cfg.name(),
+                                  rounds, cut_total));
+      drain_and_check();
+    endtask
+
+    // EXCESS CREDIT
+    // Returns count credits on a VC of a sink that holds none there, which the output must
+    // clip and count once.
+    task excess_return(int unsigned port, int unsigned vc, int unsigned count);
+      if (tx_agents[port].held[vc] != 0) begin
+        dv_error($sformatf("testbench: excess return on port %0d vc %0d, which holds %0d credits",
+                           port, vc, tx_agents[port].held[vc]));
+      end
+      tx_agents[port].excess_count = count;
+      tx_agents[port].excess_vc = vc;
+      sb.expect_counts.add_cause(port, CauseExcessCredit);
+      while (tx_agents[port].excess_vc >= 0) @(posedge clk);
+      wait_cycles(2);
+    endtask
+
+    // Credit returns for VCs with nothing outstanding are clipped and counted once each, and
+    // leave the credit state exact. A stopped sink then fills with exactly the reserve and the
+    // shared pool of the VC that it takes, and never one flit more.
+    task test_excess_credit();
+      int unsigned port;
+      int unsigned fill;
+      int unsigned idle_vc;
+      build_env(1'b0);
+      port = rng.below(NumPorts);
+      cfg.wdog_timeout[port] = 0;
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      fill = VcReserve + SharedSlots;
+      idle_vc = 3;  // never an output VC in this test
+
+      // Every VC of an idle port, then random ports and VCs
+      for (int v = 0; v < NumVcs; v++) excess_return(port, v, v == 0 ? 15 : rng.range(1, 15));
+      for (int n = 0; n < 6; n++) excess_return(rng.below(NumPorts), rng.below(NumVcs), rng.range(1, 15));
+      wait_cycles(16);
+      for (int p = 0; p < NumPorts; p++) begin
+        apb_read_expect(port_addr(p, OffTxCreditStatus), 32'h0001_01FF, 32'h0, $sformatf(
+                        "port %0d TX_CREDIT_STATUS after excess returns", p));
+        apb_read_expect(port_addr(p, OffCountCause + 4 * CauseExcessCredit), 32'hFFFF_FFFF,
+                        sb.expect_counts.cause[p][CauseExcessCredit], $sformatf(
+                        "port %0d COUNT_CAUSE[14] after excess returns", p));
+      end
+
+      // The sink stops and VC 0 fills it
+      tx_agents[port].policy = CreditStop;
+      for (int n = 0; n < int'(fill + 64 * NumRows); n++) begin
+        send(vc_packet(n % NumPorts, 0, port, 1));
+      end
+      wait_output_still(port, 300);
+      if (tx_agents[port].held[0] != int'(fill)) begin
+        dv_error($sformatf("port %0d: stopped sink holds %0d flits of vc 0, expected exactly %0d",
+                           port, tx_agents[port].held[0], fill));
+      end
+      apb_read_expect(port_addr(port, OffTxCreditStatus), 32'h0000_01FF, 32'(fill),
+                      "TX_CREDIT_STATUS with the sink full");
+
+      // An excess return on an idle VC must not open the full shared pool
+      excess_return(port, idle_vc, 15);
+      wait_output_still(port, 200);
+      if (tx_agents[port].held[0] != int'(fill)) begin
+        dv_error($sformatf("port %0d: sink holds %0d flits of vc 0 after an excess return on vc %0d",
+                           port, tx_agents[port].held[0], idle_vc));
+      end
+      apb_read_expect(port_addr(port, OffTxCreditStatus), 32'h0000_01FF, 32'(fill),
+                      "TX_CREDIT_STATUS after an excess return with the sink full");
+      metrics.push_back($sformatf("METRIC %s excess_credit port=%0d returns=%0d sink_full=%0d",
+                                  cfg.name(), port, tx_agents[port].excess_events,
+                                  tx_agents[port].held[0]));
+
+      tx_agents[port].policy = CreditImmediate;
+      drain_and_check();
+    endtask
+
+    // COMMIT RACING LOOKUPS
+    // Every input streams packets to one destination across a commit whose entry names one
+    // output in the old bank and another in the new. Each packet must leave at one of the two,
+    // and in each input's order no packet goes back to the old output after one took the new,
+    // because every lookup samples the bank once, in order.
+    bit          race_stop;
+    okr_packet   race_packets[$];
+
+    task race_stream(int unsigned term);
+      while (!race_stop) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (rx_agents[p].queued() < 2) begin
+            okr_packet pkt;
+            pkt = uniform_packet(p, term, rng.chance(70) ? 1 : random_length(), 1'b0);
+            send(pkt);
+            race_packets.push_back(pkt);
+          end
+        end
+        @(posedge clk);
+      end
+    endtask
+
+    task test_commit_race();
+      int unsigned bank;
+      int unsigned trials;
+      int unsigned straddled;
+      build_env(1'b0);
+      reset_router();
+      configure_router();
+      bring_up();
+      for (int p = 0; p < NumPorts; p++) rx_agents[p].max_active = 2;
+      bank = 1;
+      trials = 8;
+      straddled = 0;
+      for (int trial = 0; trial < int'(trials); trial++) begin
+        int unsigned term;
+        int unsigned old_port;
+        int unsigned new_port;
+        int unsigned at_old;
+        int unsigned at_new;
+        okr_router_cfg previous;
+        term = rng.below(NumPorts);
+        old_port = cfg.term_table[term][5:0];
+        new_port = (old_port + 1 + rng.below(NumPorts - 1)) % NumPorts;
+        previous = new cfg;
+        cfg.term_table[term] = table_entry(1'b1, 1'b0, 0, new_port);
+        apb_write(AddrTermTable + 4 * term, 32'(cfg.term_table[term]));
+        sb.old_cfg = previous;
+
+        // Stream across the commit
+        race_packets.delete();
+        race_stop = 1'b0;
+        fork
+          race_stream(term);
+        join_none
+        wait_cycles(rng.range(8, 40));
+        bank ^= 1;
+        apb_write(AddrTableBank, 32'(bank));
+        wait_cycles(rng.range(40, 100));
+        race_stop = 1'b1;
+        wait_quiet();
+        sb.old_cfg = null;
+        apb_write(AddrTermTable + 4 * term, 32'(cfg.term_table[term]));
+
+        // One switch point per input, in the order the headers arrived
+        at_old = 0;
+        at_new = 0;
+        for (int p = 0; p < NumPorts; p++) begin
+          okr_packet arrived[$];
+          okr_packet first_new;
+          foreach (race_packets[i]) begin
+            if (race_packets[i].in_port == p && race_packets[i].started) begin
+              arrived.push_back(race_packets[i]);
+            end
+          end
+          arrived.sort(x) with (x.hdr_cycle);
+          first_new = null;
+          foreach (arrived[i]) begin
+            if (arrived[i].out_port == new_port) begin
+              at_new++;
+              if (first_new == null) first_new = arrived[i];
+            end else begin
+              at_old++;
+              if (first_new != null) begin
+                dv_error($sformatf("input %0d: packet %0d (header at %0d) took the old route to %0d after packet %0d (header at %0d) took the new route to %0d",
+                                   p, arrived[i].id, arrived[i].hdr_cycle, old_port, first_new.id,
+                                   first_new.hdr_cycle, new_port));
+              end
+            end
+          end
+        end
+        if (at_old == 0 || at_new == 0) begin
+          dv_error($sformatf("trial %0d: %0d packets took the old route and %0d the new one, so the commit was not raced",
+                             trial, at_old, at_new));
+        end else straddled++;
+        $display("tb_router: cycle %0d commit %0d: entry %0d moved from %0d to %0d, %0d packets before and %0d after",
+                 cycle, trial, term, old_port, new_port, at_old, at_new);
+      end
+      metrics.push_back($sformatf("METRIC %s commit_race trials=%0d straddled=%0d", cfg.name(),
+                                  trials, straddled));
+      drain_and_check();
+    endtask
+
+    // RESERVATION BOUNDARY
+    // One input VC fills the shared pool toward a stopped output and another holds exactly its
+    // 9 reserved slots. Packets that then arrive on that VC find no slot: each is an overrun,
+    // counted once and never credited, while a third VC carries good packets to an output in
+    // another column. Nothing is written for the bad packets, so the buffer stays as it was.
+    task test_reservation_boundary();
+      int unsigned in_port;
+      int unsigned stuck;
+      int unsigned good_out;
+      int unsigned legal[$];
+      int unsigned fill_vc;
+      int unsigned edge_vc;
+      int unsigned good_vc;
+      int unsigned bad_count;
+      int unsigned owned;
+      build_env(1'b0);
+      // Only the input is a local port in the dragonfly build, for its three legal VCs, so both
+      // outputs must be other ports
+      in_port = rng.below(NumPorts);
+      stuck = other_port(in_port);
+      do good_out = port_in_other_column(stuck); while (good_out == in_port);
+      if (Build == BuildDragonfly) cfg.role[in_port] = RoleLocal;
+      cfg.wdog_timeout[stuck] = 0;
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      rx_agents[in_port].max_active = 2;
+      for (int v = 0; v < NumVcs; v++) if (cfg.in_vc_legal(in_port, v)) legal.push_back(v);
+      shuffle(legal);
+      fill_vc = legal[0];
+      edge_vc = legal[1];
+      good_vc = legal[2];
+      $display("tb_router: input %0d, output %0d stopped, vc %0d fills, vc %0d at its reserve, vc %0d to output %0d",
+               in_port, stuck, fill_vc, edge_vc, good_vc, good_out);
+
+      // Shared pool exhausted by one VC
+      tx_agents[stuck].policy = CreditStop;
+      for (int n = 0; n < 2 * int'(IbufSlots); n++) send(vc_packet(in_port, fill_vc, stuck, 1));
+      wait_input_still(in_port, 300);
+      if (rx_agents[in_port].outstanding[fill_vc] != int'(VcReserve + SharedSlots)) begin
+        dv_error($sformatf("vc %0d holds %0d slots, expected %0d", fill_vc,
+                           rx_agents[in_port].outstanding[fill_vc], VcReserve + SharedSlots));
+      end
+
+      // Another VC exactly at its reserve
+      for (int n = 0; n < 80; n++) send(vc_packet(in_port, edge_vc, stuck, 1));
+      wait_input_still(in_port, 300);
+      if (rx_agents[in_port].outstanding[edge_vc] != int'(VcReserve) ||
+          rx_agents[in_port].queue[edge_vc].size() == 0) begin
+        dv_error($sformatf("vc %0d holds %0d slots with %0d packets waiting, expected %0d and some",
+                           edge_vc, rx_agents[in_port].outstanding[edge_vc],
+                           rx_agents[in_port].queue[edge_vc].size(), VcReserve));
+      end
+      owned = VcReserve + SharedSlots + VcReserve;
+      apb_read_expect(port_addr(in_port, OffBufStatus), 32'h01FF_01FF, buf_status(owned),
+                      "BUF_STATUS at the reservation boundary");
+
+      // Bad packets at the boundary, good packets on a third VC
+      for (int n = 0; n < 40; n++) send(vc_packet(in_port, good_vc, good_out, random_length()));
+      bad_count = 4;
+      for (int n = 0; n < int'(bad_count); n++) begin
+        okr_packet bad;
+        bad = vc_packet(in_port, edge_vc, n % 2 == 0 ? stuck : good_out,
+                        n == 0 ? 1 : (n == 1 ? MaxPktFlits : random_length()));
+        bad.fault = FaultOverrun;
+        bad.ignore_credits = 1'b1;
+        bad.uncredited = bad.nflits;
+        sb.commit(bad);
+        rx_agents[in_port].queue[edge_vc].push_front(bad);
+        wait_sent(bad, 2000, "overrun packet");
+        wait_cycles(rng.range(0, 30));
+      end
+      wait_input_still(in_port, 300);
+      apb_read_expect(port_addr(in_port, OffCountCause + 4 * CauseOverrun), 32'hFFFF_FFFF,
+                      32'(bad_count), "COUNT_CAUSE[9] at the reservation boundary");
+      apb_read_expect(port_addr(in_port, OffRxFlits), 32'hFFFF_FFFF,
+                      32'(rx_agents[in_port].sent_flits), "RX_FLITS at the reservation boundary");
+      apb_read_expect(port_addr(in_port, OffBufStatus), 32'h01FF_01FF, buf_status(owned),
+                      "BUF_STATUS after the overruns");
+      if (rx_agents[in_port].queue[good_vc].size() != 0 || rx_agents[in_port].active[good_vc] != null)
+        dv_error($sformatf("vc %0d: good packets stalled behind the overruns", good_vc));
+      metrics.push_back($sformatf("METRIC %s reservation_boundary overruns=%0d owned=%0d",
+                                  cfg.name(), bad_count, owned));
+
+      // The output resumes and everything else is delivered
+      tx_agents[stuck].policy = CreditImmediate;
+      drain_and_check();
+    endtask
+
+    // ERROR LOG UNDER A BURST
+    // One port receives bad packets back to back, far faster than the log can be read. Every
+    // bad packet is counted by its cause, and the records read plus LOG_LOST must equal the
+    // bad packets: with the log left alone, while it is read as fast as APB allows, and with
+    // every port bursting at once.
+    bit          log_reader_stop;
+    int unsigned log_popped;
+    int unsigned log_by_cause[NumPorts][NumCauses];
+
+    task log_reader();
+      bit [31:0] record;
+      while (!log_reader_stop) begin
+        apb_read(AddrLogData, record);
+        if (record[31]) begin
+          log_popped++;
+          check_record(record);
+        end
+      end
+    endtask
+
+    function void check_record(bit [31:0] record);
+      int unsigned port;
+      int unsigned cause;
+      port  = record[29:24];
+      cause = record[20:16];
+      if (port >= NumPorts || cause == 0 || cause >= NumCauses) begin
+        dv_error($sformatf("log record 0x%08h: no such port or cause", record));
+        return;
+      end
+      log_by_cause[port][cause]++;
+      if (log_by_cause[port][cause] > sb.expect_counts.cause[port][cause]) begin
+        dv_error($sformatf("log record 0x%08h: more records of cause %0d at port %0d than its %0d packets",
+                           record, cause, port, sb.expect_counts.cause[port][cause]));
+      end
+    endfunction
+
+    task test_log_lost();
+      int unsigned port;
+      fault_e classes[$];
+      bit [31:0] count;
+      bit [31:0] lost;
+      bit [31:0] record;
+      build_env(1'b0);
+      for (int p = 0; p < NumPorts; p++) cfg.legal_vcs[p] = 8'h7F;
+      cfg.dest_limit_all();
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      port = rng.below(NumPorts);
+      for (int p = 0; p < NumPorts; p++) rx_agents[p].max_active = 4;
+      classes = '{FaultHdrCheck, FaultPoison, FaultOverlength, FaultBadVc, FaultDestRange};
+      foreach (log_by_cause[p, c]) log_by_cause[p][c] = 0;
+
+      for (int phase = 0; phase < 3; phase++) begin
+        int unsigned burst;
+        burst = 0;
+        log_popped = 0;
+        log_reader_stop = 1'b0;
+        if (phase == 1) begin
+          fork
+            log_reader();
+          join_none
+        end
+
+        // The burst, mostly 1-flit packets so that one arrives every cycle
+        for (int n = 0; n < (phase == 0 ? 64 : 160); n++) begin
+          for (int p = 0; p < NumPorts; p++) begin
+            okr_packet pkt;
+            if (phase != 2 && p != port) continue;
+            pkt = fault_packet(p, classes[rng.below(classes.size())]);
+            if (pkt == null) begin
+              dv_error("testbench: no bad packet could be made");
+              continue;
+            end
+            if (pkt.fault != FaultOverlength && rng.chance(80)) begin
+              pkt.len = 1;
+              pkt.nflits = 1;
+              pkt.fault_pos = 0;
+            end
+            send(pkt);
+            burst++;
+          end
+        end
+        wait_quiet();
+        wait_cycles(64);
+        log_reader_stop = 1'b1;
+        wait_cycles(64);
+
+        // What is left in the log, then the lost count
+        apb_read(AddrLogCount, count);
+        for (int n = 0; n < int'(count); n++) begin
+          apb_read(AddrLogData, record);
+          if (!record[31]) dv_error($sformatf("log record %0d of %0d not valid", n, count));
+          else begin
+            log_popped++;
+            check_record(record);
+          end
+        end
+        apb_read(AddrLogLost, lost);
+        metrics.push_back($sformatf(
+                          "METRIC %s log_lost phase=%0d bad_packets=%0d records_read=%0d log_lost=%0d %s",
+                          cfg.name(), phase, burst, log_popped, lost,
+                          choose(log_popped + lost == burst, "met", "MISSED")));
+        if (log_popped + lost != burst) begin
+          dv_error($sformatf("phase %0d: %0d bad packets, but %0d records read and LOG_LOST %0d",
+                             phase, burst, log_popped, lost));
+        end
+        if (lost != 0) begin
+          apb_read(AddrIrqStatus, record);
+          if (!record[31]) dv_error("IRQ_STATUS bit 31 clear after lost records");
+        end
+        apb_write(AddrLogLost, 32'h0);
+        apb_read_expect(AddrLogLost, 32'hFFFF_FFFF, 32'h0, "LOG_LOST after a write");
+        apb_write(AddrIrqStatus, 32'h8000_0000);
+      end
+      drain_and_check();
+    endtask
+
+
+    // ADAPTIVE ROUTING AROUND A SLOW GLOBAL PORT
+    // Dragonfly only. The terminal ports send every packet to another group, whose table entry
+    // names one global port. Every other port is global too, so a Valiant path exists through
+    // each of them. The minimal port's neighbor returns credits at a quarter of line rate, and
+    // the group's traffic must get at least twice the throughput with adaptive routing on that
+    // it gets with adaptivity forced off in ROUTE_CTRL, with the same offered traffic.
+    task test_adaptive_detour();
+      int unsigned terminals;
+      int unsigned minimal;
+      bit [9:0] group;
+      bit [DestW-1:0] dests[$];
+      real rate[2];
+      int unsigned warmup;
+      int unsigned window;
+      bit [63:0] traffic_seed;
+      if (Build != BuildDragonfly) begin
+        dv_error("adaptive_detour needs the dragonfly build");
+        return;
+      end
+      build_env(1'b0);
+      terminals = NumPorts / 2;
+      minimal = terminals + rng.below(NumPorts - terminals);
+      for (int p = 0; p < NumPorts; p++) cfg.role[p] = p < int'(terminals) ? RoleTerminal : RoleGlobal;
+      group = cfg.my_group + 10'(1 + rng.below(1023));
+      cfg.group_table[group] = table_entry(1'b1, 1'b0, 0, minimal);
+      cfg.group_written[group] = 1'b1;
+      for (int n = 0; n < 32; n++) dests.push_back(cfg.make_dest(group, rng.below(16), rng.below(64)));
+      cfg.adaptive_en = 1'b0;
+      reset_router();
+      configure_router();
+      bring_up();
+      warmup = 1000;
+      window = 4000;
+      traffic_seed = rng.next64();
+      tx_agents[minimal].policy = CreditRate;
+      tx_agents[minimal].rate_period = 4;
+      for (int p = 0; p < NumPorts; p++) begin
+        rx_agents[p].gap_percent = 0;
+        rx_agents[p].max_active  = 2;
+      end
+
+      // Adaptivity off, then on, with the same traffic
+      for (int phase = 0; phase < 2; phase++) begin
+        okr_rng saved;
+        longint unsigned total;
+        if (phase == 1) begin
+          cfg.adaptive_en = 1'b1;
+          apb_write(AddrRouteCtrl, {18'h0, 2'(cfg.clos_level), 4'(cfg.switch_bits),
+                                    4'(cfg.term_bits), 3'h0, 1'b1});
+        end
+        for (int p = 0; p < NumPorts; p++) sb.window_out_flits[p] = 0;
+        saved = rng;
+        rng = new(traffic_seed);
+        for (int n = 0; n < int'(warmup + window); n++) begin
+          if (n == int'(warmup)) sb.window_on = 1'b1;
+          for (int p = 0; p < int'(terminals); p++) begin
+            while (rx_agents[p].queued() < 8) begin
+              bit mclass;
+              mclass = rng.chance(50);
+              send(sb.create(p, {mclass, 2'b00}, make_header(dests[rng.below(dests.size())],
+                                                               mclass, 2'(rng.below(4)), 1'b0),
+                             mix_length()));
+            end
+          end
+          @(posedge clk);
+        end
+        sb.window_on = 1'b0;
+        rng = saved;
+        total = 0;
+        for (int p = terminals; p < NumPorts; p++) total += sb.window_out_flits[p];
+        rate[phase] = real'(total) / real'(window);
+        wait_quiet();
+      end
+      metrics.push_back($sformatf(
+                        "METRIC %s adaptive_detour minimal_port=%0d credit_rate=0.25 adaptive_off=%0.3f adaptive_on=%0.3f ratio=%0.2f target>=2.00 %s",
+                        cfg.name(), minimal, rate[0], rate[1],
+                        rate[0] > 0.0 ? rate[1] / rate[0] : 0.0,
+                        choose(rate[1] >= 2.0 * rate[0] && rate[0] > 0.0, "met", "MISSED")));
+      if (rate[0] == 0.0) dv_error("no traffic reached the group with adaptivity off");
+      else if (rate[1] < 2.0 * rate[0]) begin
+        dv_error($sformatf("group throughput %0.3f flits a cycle with adaptivity on, %0.3f off, target twice",
+                           rate[1], rate[0]));
+      end
+      tx_agents[minimal].policy = CreditImmediate;
+      drain_and_check();
+    endtask
+
+    // CLOS UP-PORT BALANCE
+    // Clos only. Half the ports are down ports that send at full load to destinations above
+    // this switch, and the other half are up ports. Each packet draws two up ports and takes
+    // the less congested one, so no up port may collect the traffic of the others. We check
+    // each up port's share in every 1000-cycle slice against its fair share, within 40 percent
+    // either way. The herding that the two draws prevent moves about 500 flits at once to one
+    // port, which puts a slice far outside that band, while the random spread of a fair
+    // choice stays well inside it at these counts.
+    task test_up_balance();
+      int unsigned downs;
+      int unsigned ups;
+      int unsigned slices;
+      int unsigned slice;
+      int worst;
+      longint unsigned total;
+      bit [DestW-1:0] dests[$];
+      if (Build != BuildClos) begin
+        dv_error("up_balance needs the Clos build");
+        return;
+      end
+      build_env(1'b0);
+      downs = NumPorts / 2;
+      ups = NumPorts - downs;
+      for (int p = 0; p < NumPorts; p++) cfg.role[p] = p < int'(downs) ? RoleDown : RoleUp;
+      cfg.clos_level = 0;
+      for (int n = 0; n < 64; n++) begin
+        dests.push_back(cfg.make_dest(cfg.my_group, (cfg.my_switch + 1 + rng.below(15)) % 16,
+                                      rng.below(64)));
+      end
+      reset_router();
+      configure_router();
+      bring_up();
+      for (int p = 0; p < NumPorts; p++) begin
+        rx_agents[p].gap_percent = 0;
+        rx_agents[p].max_active  = 2;
+        tx_agents[p].policy = CreditDelay;
+        tx_agents[p].delay_min = 0;
+        tx_agents[p].delay_max = rng.range(10, 60);
+      end
+      slices = 5;
+      slice = 1000;
+      worst = 0;
+      total = 0;
+      for (int n = 0; n < int'(1000 + slices * slice); n++) begin
+        if (n >= 1000 && (n - 1000) % slice == 0) begin
+          if (n > 1000) check_up_slice(downs, ups, (n - 1000) / slice - 1, worst, total);
+          for (int p = 0; p < NumPorts; p++) sb.window_out_flits[p] = 0;
+          sb.window_on = 1'b1;
+        end
+        for (int p = 0; p < int'(downs); p++) begin
+          while (rx_agents[p].queued() < 8) begin
+            bit mclass;
+            bit [1:0] tclass;
+            mclass = rng.chance(50);
+            tclass = 2'(rng.below(4));
+            send(sb.create(p, {tclass, mclass}, make_header(dests[rng.below(dests.size())], mclass,
+                                                              tclass, 1'b0), mix_length()));
+          end
+        end
+        @(posedge clk);
+      end
+      check_up_slice(downs, ups, slices - 1, worst, total);
+      sb.window_on = 1'b0;
+      metrics.push_back($sformatf(
+                        "METRIC %s up_balance up_ports=%0d worst_share_deviation=%0d%% bound=40%% up_throughput=%0.3f %s",
+                        cfg.name(), ups, worst, real'(total) / real'(slices * slice * ups),
+                        choose(worst <= 40, "met", "MISSED")));
+      drain_and_check();
+    endtask
+
+    function void check_up_slice(int unsigned downs, int unsigned ups, int unsigned index,
+                                 inout int worst, inout longint unsigned total);
+      longint unsigned sum;
+      sum = 0;
+      for (int p = downs; p < NumPorts; p++) sum += sb.window_out_flits[p];
+      total += sum;
+      if (sum == 0) begin
+        dv_error($sformatf("slice %0d: nothing left by an up port", index));
+        return;
+      end
+      for (int p = downs; p < NumPorts; p++) begin
+        int deviation;
+        deviation = int'((longint'(sb.window_out_flits[p]) * ups * 100) / longint'(sum)) - 100;
+        if (deviation < 0) deviation = -deviation;
+        if (deviation > worst) worst = deviation;
+        if (deviation > 40) begin
+          dv_error($sformatf("slice %0d: up port %0d carried %0d of %0d flits, fair share %0d",
+                             index, p, sb.window_out_flits[p], sum, sum / ups));
+        end
+      end
+    endfunction
+
+    // A BAD NEIGHBOR UNDER FULL LOAD
+    // Every port offers full load, and packets are damaged in each fault class of the
+    // acceptance test: header check, poison, truncation, overlength, bad VC, unknown
+    // destination, excess credit and link-down mid-packet. Each packet made draws one number
+    // below fault_rate, and the first eight values pick a class, so each class has a chance of
+    // one in fault_rate. The requirement's 500 applies at radix 64. At radix 4 and 16 the runs
+    // are short, so fault_rate defaults to 50 there so that every class occurs many times.
+    // An excess credit is returned on output VC 7, which no packet uses in this test, so
+    // that the sink knows exactly that nothing is outstanding there. A link-down starts once a
+    // packet is half sent at that port and lasts 5 to 100 cycles. A packet cut at the tx by a
+    // link-down is lost as the specification requires and counted as tx link down.
+    bit spare_vc7 = 1'b0;  // no packet may leave on output VC 7
+
+    // With with_link_down clear, the link-down class is left out and the other seven classes
+    // run alone.
+    task test_bad_neighbor(bit with_link_down);
+      int unsigned per_port;
+      int unsigned fault_rate;
+      int unsigned made[NumPorts];
+      int unsigned class_count[8];
+      string class_name[8];
+      int unsigned victim;
+      int unsigned link_state;
+      longint unsigned link_cycle;
+      bit more;
+      int unsigned shown;
+      int unsigned drained_at_down;
+      build_env(1'b1);
+      cfg.force_fault_entries(rng);
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      spare_vc7 = 1'b1;
+      no_loopback = 1'b1;
+      per_port = NumPorts >= 64 ? 2000 : (NumPorts >= 16 ? 1000 : 2500);
+      fault_rate = NumPorts >= 64 ? 500 : 50;
+      void'($value$plusargs("packets=%d", per_port));
+      void'($value$plusargs("fault_rate=%d", fault_rate));
+      class_name = '{"hdr_check", "poison", "truncation", "overlength", "bad_vc",
+                     "unknown_dest", "excess_credit", "link_down"};
+      foreach (class_count[i]) class_count[i] = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        made[p] = 0;
+        rx_agents[p].gap_percent = 0;
+        rx_agents[p].max_active = rng.range(1, 4);
+        tx_agents[p].policy = rng.chance(50) ? CreditImmediate : CreditDelay;
+        tx_agents[p].delay_max = rng.range(0, 30);
+      end
+      link_state = 0;
+      victim = 0;
+      link_cycle = 0;
+
+      while (1) begin
+        more = 1'b0;
+        for (int p = 0; p < NumPorts; p++) begin
+          while (made[p] < per_port && rx_agents[p].queued() < 8) begin
+            okr_packet pkt;
+            int unsigned draw;
+            draw = rng.below(fault_rate);
+            pkt = null;
+            made[p]++;
+            case (draw)
+              0: pkt = fault_packet(p, FaultHdrCheck);
+              1: pkt = fault_packet(p, FaultPoison);
+              2: pkt = fault_packet(p, FaultTruncation);
+              3: pkt = fault_packet(p, FaultOverlength);
+              4: pkt = fault_packet(p, FaultBadVc);
+              5: pkt = fault_packet(p, FaultUnknownDest);
+              6: begin
+                int unsigned port;
+                port = rng.below(NumPorts);
+                if (tx_agents[port].excess_vc < 0 && link_up[port]) begin
+                  tx_agents[port].excess_count = rng.range(1, 15);
+                  tx_agents[port].excess_vc = 7;
+                  sb.expect_counts.add_cause(port, CauseExcessCredit);
+                  class_count[6]++;
+                end
+              end
+              7: begin
+                if (with_link_down && link_state == 0) begin
+                  victim = p;
+                  link_state = 1;
+                  link_cycle = cycle + 300;
+                end
+              end
+              default: ;
+            endcase
+            if (pkt != null) begin
+              send(pkt);
+              class_count[draw]++;
+              // A good packet on the same VC closes the truncated one
+              if (draw == 2) begin
+                okr_packet closer;
+                for (int attempt = 0; attempt < 50; attempt++) begin
+                  closer = random_packet(p, random_length());
+                  if (closer != null && closer.in_vc == pkt.in_vc) break;
+                  closer = null;
+                end
+                if (closer != null) send(closer);
+              end
+            end else begin
+              pkt = random_packet(p, mix_length());
+              if (pkt != null) send(pkt);
+            end
+          end
+          if (made[p] < per_port || !rx_agents[p].idle()) more = 1'b1;
+        end
+
+        // Link-down mid-packet at one port at a time
+        case (link_state)
+          1: begin
+            bit midway;
+            midway = 1'b0;
+            for (int v = 0; v < NumVcs; v++) begin
+              if (rx_agents[victim].active[v] != null && rx_agents[victim].position[v] != 0)
+                midway = 1'b1;
+            end
+            if (midway || cycle >= link_cycle) begin
+              rx_agents[victim].want_up = 1'b0;
+              $display("tb_router: cycle %0d link down at port %0d", cycle, victim);
+              class_count[7]++;
+              link_cycle = cycle + rng.range(5, 100);
+              link_state = 2;
+            end
+          end
+          2: begin
+            if (cycle >= link_cycle) begin
+              rx_agents[victim].want_up = 1'b1;
+              link_cycle = cycle + 5000;
+              link_state = 3;
+            end
+          end
+          3: begin
+            if (link_up[victim]) link_state = 0;
+            else if (cycle >= link_cycle) begin
+              dv_error($sformatf("port %0d: link not back up 5000 cycles after link-down", victim));
+              link_state = 0;
+            end
+          end
+          default: ;
+        endcase
+        if (!more && link_state == 0) break;
+        @(posedge clk);
+      end
+
+      // Drain, then the exact end checks over APB. A good packet may only be lost by being cut
+      // at the pins of a port whose link went down, so every counter is checked exactly.
+      wait_settled();
+      shown = 0;
+      foreach (sb.pkts[id]) begin
+        okr_packet pkt;
+        pkt = sb.pkts[id];
+        if (pkt.pred.fate == FateDeliver && pkt.sent && !pkt.started && shown < 10) begin
+          dv_error($sformatf("good packet lost without a flit at the pins (header sent at %0d): %s",
+                             pkt.hdr_cycle, pkt.describe()));
+          shown++;
+        end
+      end
+      sb.settle_lost();
+      drained_at_down = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        bit [31:0] drained;
+        if (sb.link_downs[p] == 0) continue;
+        apb_read(port_addr(p, OffCountCause + 4 * CauseDrain), drained);
+        drained_at_down += drained;
+      end
+      metrics.push_back($sformatf("METRIC %s bad_neighbor good_lost=%0d drained_at_ports_that_went_down=%0d",
+                                  cfg.name(), sb.lost_total, drained_at_down));
+      if (sb.lost_total != 0) begin
+        dv_error($sformatf("%0d good packets lost, %0d drained by the watchdog at ports whose link went down",
+                           sb.lost_total, drained_at_down));
+      end
+      for (int p = 0; p < NumPorts; p++) sb.link_downs[p] = 0;
+      wait_cycles(32);
+      drain_and_check();
+      for (int i = 0; i < 8; i++) begin
+        metrics.push_back($sformatf("METRIC %s bad_neighbor_%s damaged=%0d rate=1/%0d",
+                                    cfg.name(), class_name[i], class_count[i], fault_rate));
+        if (class_count[i] == 0 && (i != 7 || with_link_down)) begin
+          dv_error($sformatf("fault class %s never occurred", class_name[i]));
+        end
+      end
+      metrics.push_back($sformatf("METRIC %s bad_neighbor packets=%0d delivered=%0d lost_at_link_down=%0d",
+                                  cfg.name(), sb.next_id - 1, sb.delivered_pkts, sb.lost_total));
+    endtask
+
+    // A NEIGHBOR THAT IGNORES CREDITS
+    // One input's neighbor first fills the input buffer toward a stopped output on every legal
+    // VC, then sends packets on random VCs and lengths without regard to its credits. With the
+    // output stopped nothing leaves the buffer, so every such packet finds no slot and must be
+    // an overrun, counted once and never credited, while the other inputs carry good traffic
+    // to the other outputs. When the output resumes, everything that was accepted arrives.
+    bit spare_stop;
+
+    task spare_traffic(int unsigned in_port, int unsigned stuck);
+      while (!spare_stop) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          int unsigned out_port;
+          if (p == in_port || rx_agents[p].queued() >= 3 || !rng.chance(40)) continue;
+          out_port = rng.below(NumPorts);
+          if (out_port == stuck) continue;
+          send(uniform_packet(p, out_port, random_length(), 1'b0));
+        end
+        @(posedge clk);
+      end
+    endtask
+
+    task test_overrun();
+      int unsigned in_port;
+      int unsigned stuck;
+      int unsigned legal[$];
+      int unsigned bad_count;
+      int unsigned bad_flits;
+      int unsigned owned;
+      build_env(1'b0);
+      in_port = rng.below(NumPorts);
+      stuck = other_port(in_port);
+      if (Build == BuildDragonfly) cfg.role[in_port] = RoleLocal;
+      cfg.wdog_timeout[stuck] = 0;
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      rx_agents[in_port].max_active = 4;
+      for (int v = 0; v < NumVcs; v++) if (cfg.in_vc_legal(in_port, v)) legal.push_back(v);
+      spare_stop = 1'b0;
+      fork
+        spare_traffic(in_port, stuck);
+      join_none
+
+      // Fill with credits on every legal VC
+      tx_agents[stuck].policy = CreditStop;
+      for (int n = 0; n < 120; n++) begin
+        foreach (legal[i]) send(vc_packet(in_port, legal[i], stuck, 1));
+      end
+      wait_input_still(in_port, 400);
+      owned = 0;
+      for (int v = 0; v < NumVcs; v++) owned += rx_agents[in_port].outstanding[v];
+      if (owned != legal.size() * VcReserve + SharedSlots) begin
+        dv_error($sformatf("input %0d holds %0d slots after the fill, expected %0d", in_port, owned,
+                           legal.size() * VcReserve + SharedSlots));
+      end
+      apb_read_expect(port_addr(in_port, OffBufStatus), 32'h01FF_01FF, buf_status(owned),
+                      "BUF_STATUS after the fill");
+
+      // Packets without credits, ahead of whatever still waits on their VC
+      bad_count = 0;
+      bad_flits = 0;
+      for (int n = 0; n < 40; n++) begin
+        okr_packet bad;
+        int unsigned vc;
+        vc  = legal[rng.below(legal.size())];
+        bad = vc_packet(in_port, vc, rng.chance(50) ? stuck : other_port(in_port), random_length());
+        if (rx_agents[in_port].shared_in_use() < int'(SharedSlots) ||
+            rx_agents[in_port].outstanding[vc] < int'(VcReserve)) begin
+          continue;  // a slot is free for this VC, so it would not be an overrun
+        end
+        bad.fault = FaultOverrun;
+        bad.ignore_credits = 1'b1;
+        bad.uncredited = bad.nflits;
+        sb.commit(bad);
+        rx_agents[in_port].queue[vc].push_front(bad);
+        bad_count++;
+        bad_flits += bad.nflits;
+        if (rng.chance(30)) wait_sent(bad, 2000, "overrun packet");
+      end
+      wait_input_still(in_port, 300);
+      apb_read_expect(port_addr(in_port, OffCountCause + 4 * CauseOverrun), 32'hFFFF_FFFF,
+                      32'(bad_count), "COUNT_CAUSE[9] after packets without credits");
+      apb_read_expect(port_addr(in_port, OffBufStatus), 32'h01FF_01FF, buf_status(owned),
+                      "BUF_STATUS after packets without credits");
+      metrics.push_back($sformatf("METRIC %s overrun packets=%0d flits=%0d buffer_owned=%0d",
+                                  cfg.name(), bad_count, bad_flits, owned));
+      if (bad_count == 0) dv_error("no packet was sent without credits");
+
+      // The output resumes
+      tx_agents[stuck].policy = CreditImmediate;
+      wait_quiet();
+      spare_stop = 1'b1;
+      wait_cycles(2);
       drain_and_check();
     endtask
 
@@ -1971,12 +3039,24 @@ module tb_router #(
       "link_down": tests.test_link_down();
       "commit": tests.test_commit();
       "hotspot": tests.test_hotspot();
-      "stuck_output": tests.test_stuck_output();
+      "stuck_output": tests.test_stuck_output(okr_router_tests::StuckCredits);
+      "stuck_link_down": tests.test_stuck_output(okr_router_tests::StuckLinkDown);
+      "stuck_resume": tests.test_stuck_output(okr_router_tests::StuckResume);
       "csr_errors": tests.test_csr_errors();
       "ecc_inject": tests.test_ecc_inject();
       "irq": tests.test_irq();
       "port_reset": tests.test_port_reset();
       "ready_gate": tests.test_ready_gate();
+      "tail_lost": tests.test_tail_lost();
+      "excess_credit": tests.test_excess_credit();
+      "commit_race": tests.test_commit_race();
+      "reservation_boundary": tests.test_reservation_boundary();
+      "log_lost": tests.test_log_lost();
+      "adaptive_detour": tests.test_adaptive_detour();
+      "up_balance": tests.test_up_balance();
+      "bad_neighbor": tests.test_bad_neighbor(1'b1);
+      "bad_neighbor_links_up": tests.test_bad_neighbor(1'b0);
+      "overrun": tests.test_overrun();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -1674,12 +1674,13 @@ module tb_ibuf #(
   task automatic test_random(bit sessions, bit records = 1'b0);
     port_cfg_t        c;
     pkt_spec_t        p;
-    int               legal     [     $];
+    int               legal      [     $];
     int               vc;
     fault_e           fault;
     logic      [19:0] good_dest;
-    bit               after_lost[NumVcs];
+    bit               after_lost [NumVcs];
     int               packets;
+    int               route_turn;
     c = default_cfg();
     c.dest_limit = 20'h7FFFF;
     c.open_timeout = 16'd400;
@@ -1715,6 +1716,9 @@ module tb_ibuf #(
       if (sessions) cycle_sessions();
     join_none
 
+    // Route faults take the four causes in turn, so that one run cannot miss the unknown
+    // destination by chance.
+    route_turn = 0;
     packets = sessions ? 1600 : 700;
     for (int n = 0; n < packets; n++) begin
       while (queued_flits() > 48) @(posedge clk);
@@ -1744,7 +1748,10 @@ module tb_ibuf #(
           for (int v = 0; v < NumVcs; v++) if (!vc_legal(Build, cfg_drv, v)) p.vc = v;
         end
         FaultDestRange:    p.dest = 20'h80000 + 20'(below(1000));
-        FaultRoute:        p.dest = 20'h00200 + 20'(below(4));
+        FaultRoute: begin
+          p.dest = 20'h00200 + 20'(route_turn);
+          route_turn = (route_turn + 1) % 4;
+        end
         default:           ;
       endcase
       enqueue(p);

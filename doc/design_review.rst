@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
-A second review of the plan added the cases marked R2.
+A second review of the plan added the cases marked R2. The cases marked R3
+were found in the RTL by the seed sweep and the unit and router testbenches,
+and each changed the specification.
 Every finding below was fixed in the plan before the RTL was written, or is
 marked otherwise.
 The last column names the test or run that covers the case, or says that it is
@@ -42,8 +44,8 @@ not yet written.
        column-buffer VC, and starts and ends only at packet boundaries. The
        release of a port reset also waits for a tx discard to reach its tail.
      - Switch and output test ``stuck_output`` (the neighbor resumes in
-       mid-drain with 9-flit packets). Port reset cleared in mid-discard:
-       not yet written
+       mid-drain with 9-flit packets) and router test ``stuck_resume``. Port
+       reset cleared in mid-discard: not yet written
    * - DR-3
      - A 10-flit packet with last on the tenth flit passes the checker, and
        the payload of a packet with a bad header check is counted again as
@@ -67,8 +69,9 @@ not yet written.
      - medium
      - The watchdog timer runs while flits are outstanding or a packet waits,
        and no credit returns or the link is down.
-     - Partly: switch and output test ``link_down_long``. The full-load
-       form at the top is not yet written
+     - Switch and output test ``link_down_long`` and router test
+       ``stuck_link_down`` (link held down under load, first discard within
+       the timeout plus 64, other outputs within 5%)
    * - DR-6
      - Two output VCs are granted in the same cycle against the same 9 free
        shared credits. 18 flits go into 9 slots, the downstream drops good
@@ -113,8 +116,8 @@ not yet written.
        they all move on together.
      - medium
      - Each input draws two up ports at random and takes the less congested.
-     - Partly: route unit test ``adaptive`` checks the two draws. The Clos
-       load balance at full load is not yet written
+     - Route unit test ``adaptive`` checks the two draws, and router test
+       ``up_balance`` checks the load of every up port at full load
    * - DR-11
      - The watchdog starts late. Credits stop while about 246 remain, no
        packet waits until they run out, and the first discard comes about 250
@@ -130,8 +133,8 @@ not yet written.
      - high
      - The next owner of an output VC is chosen without regard to credits and
        keeps its claim until credits cover its length.
-     - Switch and output test ``slow_credit``. Across VCs,
-       ``credit_starve`` (see the README's known issues)
+     - Switch and output tests ``slow_credit`` and, across VCs,
+       ``credit_starve`` (see R3-3)
    * - DR-13
      - A flat radix-16 layout is about 500,000 cells and takes 16 hours or
        more to route. Flat synthesis of the full size is about 3 million
@@ -139,8 +142,8 @@ not yet written.
      - medium
      - Layout runs unit by unit at radix-16 parameters, and full-size
        synthesis keeps the tile hierarchy.
-     - ``make synth`` (tile synthesized once, glue with 64 instances).
-       ``make pnr`` is not yet written
+     - ``make synth`` (tile synthesized once, glue with 64 instances) and
+       ``make pnr`` (unit blocks of the radix-16 tile, see the README)
    * - DR-14
      - The row and column credit loops close with no slack. One more register
        on a credit wire makes a loop of 10 cycles against a depth of 8, and a
@@ -217,3 +220,66 @@ not yet written.
        excess credit. Only overrun flits go uncredited.
      - Input buffer test ``bad_vc``, whose model credits every illegal-VC
        flit
+   * - R3-1
+     - A link stays down while the watchdog drains its output. ``ready_o``
+       rises once the input buffer is empty, then falls for a few cycles when
+       a packet for the drained output starts its discard, just after the
+       link layer has brought the link up. The flits sent in those cycles
+       are ignored and never credited.
+     - high
+     - Outside a session ``ready_o`` does not fall once it has risen, except
+       at port reset, and only a tx discard begun in port reset holds it low.
+     - Router test ``link_down`` seeds 11, 20, 37 and 41 (Clos) and 16
+       (dragonfly), found by the seed sweep
+   * - R3-2
+     - A packet has started on the tx and its header sits in the output
+       register when the link falls. The header is sent in the first cycle
+       of link-down and lost, or the packet is counted as cut although no
+       flit left, and the next packet of that VC can be lost uncounted.
+     - high
+     - ``tx_flit_o.valid`` is gated by ``link_up_i`` in the same cycle. Flits
+       read for the link but not sent wait in a three-entry tx queue, and a
+       packet that sent nothing starts again in the next session.
+     - Switch and output tests ``tx_link_down`` and ``random_sessions``,
+       router test ``bad_neighbor`` (dragonfly)
+   * - R3-3
+     - On a slow port, 1-flit packets on other VCs take each shared credit
+       as it returns, so a 9-flit packet never starts and the watchdog
+       drains a healthy port.
+     - high
+     - The shared pool has one waiter at a time. While it waits, every other
+       VC starts only packets that fit its own reserve.
+     - Switch and output test ``credit_starve``
+   * - R3-4
+     - A VC whose packet waits only for the shared pool has nothing
+       outstanding, so no credit ever returns on it. After it enters drain,
+       the drain never ends without software.
+     - medium
+     - A credit return on any VC of the port ends the drain of a VC with
+       nothing outstanding and restarts its timer.
+     - Switch and output test ``drain_idle_vc``
+   * - R3-5
+     - A burst of faults fills the ingress's four waiting error records, and
+       further records are dropped silently, so software reading the log
+       cannot tell that records are missing.
+     - medium
+     - Every record dropped between a unit and the log counts in
+       ``LOG_LOST``.
+     - Router test ``log_lost`` (records plus ``LOG_LOST`` equal the bad
+       packets)
+   * - R3-6
+     - An APB access that no tile answers holds ``pready`` low for good.
+     - medium
+     - The CSR block ends such an access with ``pslverr`` after 64 cycles.
+     - Register test ``tree_timeout``
+   * - R3-7
+     - Under full load a link goes down. The port's own released packets
+       wait in row buffer VCs behind packets for its own output, which
+       cannot move while the link is down, so ``ready_o`` and the link stay
+       down until the watchdog drains that output, and good packets for it
+       are discarded.
+     - high
+     - Not fixed. It needs a change to the session rule, for example a
+       credit count advertised at link-up, and is listed in the README's
+       known issues.
+     - Router test ``bad_neighbor`` (Clos, marked as a known failure)

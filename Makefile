@@ -8,7 +8,7 @@ JOBS       ?= $(shell nproc)
 ONLY       ?=
 SEEDS      ?=
 
-.PHONY: ci lint test accept elab mutants synth clean
+.PHONY: ci lint test accept elab formal mutants synth clean
 
 # The output unit's mutants join CI once its surviving mutant has a test (see the README).
 CI_MUTANT_UNITS := ingress inbuf route switch csr
@@ -54,6 +54,13 @@ elab:
 
 clean:
 	rm -rf build
+
+# FORMAL
+# SymbiYosys tasks at radix 4, one line each. An undecided or timed-out proof fails the target.
+FORMAL_OUT     ?= build/formal
+FORMAL_TIMEOUT ?= 600
+formal:
+	formal/run.sh $(FORMAL_OUT) $(FORMAL_TIMEOUT)
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy and run against its test.

@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# Runs every SymbiYosys task of formal/ and prints one line per property group.
+# Usage: formal/run.sh <build dir> [timeout seconds per task]
+set -u
+
+out=${1:-build/formal}
+limit=${2:-600}
+here=$(cd "$(dirname "$0")" && pwd)
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+status=0
+
+for sby in "$here"/*.sby; do
+  name=$(basename "$sby" .sby)
+  tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$sby" | grep -v '^\[' | awk 'NF {print $1}')
+  for task in $tasks; do
+    dir="$out/${name}_${task}"
+    rm -rf "$dir"
+    start=$(date +%s)
+    (cd "$here" && timeout "$limit" sby -f "$sby" "$task" -d "$dir" > "$dir.log" 2>&1)
+    rc=$?
+    secs=$(( $(date +%s) - start ))
+    result=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
+    engine=$(grep -o 'engine_0 ([^)]*)' "$dir.log" | head -n 1 | sed 's/engine_0 (\(.*\))/\1/')
+    depth=$(grep -m 1 -o 'Checking assertions in step [0-9]*' "$dir.log" | tail -n 1)
+    mode=$(awk -v t="$task" '
+      /^\[options\]/ {on = 1; next} /^\[/ {on = 0}
+      on && ($1 == "mode" || $1 == t ":") {for (i = 1; i <= NF; i++) if ($i == "mode") print $(i + 1)}' "$sby" | tail -n 1)
+    bmc_depth=$(awk -v t="$task" '
+      /^\[options\]/ {on = 1; next} /^\[/ {on = 0}
+      on {for (i = 1; i <= NF; i++) if ($i == "depth" && (i == 1 || $1 == t ":")) print $(i + 1)}' "$sby" | tail -n 1)
+    if [ "$rc" -eq 124 ]; then
+      line="FAILED (timed out after ${limit} s)"
+      status=1
+    elif [ "$result" = PASS ] && [ "$mode" = prove ]; then
+      if grep -q 'k-induction' "$dir.log"; then
+        line="proved (k-induction, $engine, depth $bmc_depth)"
+      else
+        line="proved ($engine)"
+      fi
+    elif [ "$result" = PASS ] && [ "$mode" = bmc ]; then
+      line="bounded, depth $bmc_depth ($engine)"
+    else
+      line="FAILED (${result:-no status}, see $dir.log)"
+      status=1
+    fi
+    printf '%-28s %-60s %5d s\n' "$name:$task" "$line" "$secs"
+    : "$depth"
+  done
+done
+
+exit $status

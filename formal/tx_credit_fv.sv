@@ -1,0 +1,263 @@
+// Formal harness: downstream credit conservation of one output.
+module okr_tx_credit_fv
+  import okr_pkg::*;
+#(
+    parameter int unsigned Reserve = 2,
+    parameter int unsigned Shared = 3
+) (
+    input logic                         clk_i,
+    input logic                         link_up_i,
+    input link_credit_t                 tx_credit_i,
+    input logic        [NumVcs-1:0]           start_grant_i,
+    input logic        [NumVcs-1:0][LenW-1:0] start_len_i,
+    input logic                         send_i,
+    input logic        [   VcW-1:0]     send_vc_i
+);
+
+  localparam int unsigned AvailW = 10;
+  localparam int unsigned CountW = 12;
+
+  // The pool sizes are fixed per task. With them symbolic the solvers did not finish.
+  logic [7:0] ds_reserve_i;
+  logic [OccW-1:0] ds_shared_i;
+
+  assign ds_reserve_i = 8'(Reserve);
+  assign ds_shared_i = OccW'(Shared);
+
+  // RESET
+  // The initial value is formal-only. It holds reset in the first cycle and never again.
+  logic started_q = 1'b0;
+  logic rst_ni;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  assign rst_ni = started_q;
+
+  // LINK SESSION
+  // Mirrors the output port: credits reload in the first cycle the link is seen up, and
+  // the session accepts starts and returns from the next cycle.
+  logic link_up_q;
+  logic session_q;
+  logic accept;
+  logic reload;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_up_q <= 1'b0;
+      session_q <= 1'b0;
+    end else begin
+      link_up_q <= link_up_i;
+      session_q <= link_up_q;
+    end
+  end
+
+  assign accept = link_up_q && session_q;
+  assign reload = link_up_q && !session_q;
+
+  // DESIGN
+  logic [NumVcs-1:0][AvailW-1:0] avail;
+  logic [NumVcs-1:0]             outstanding;
+  logic [NumVcs-1:0]             returned;
+  logic [  OccW-1:0]             credits_used;
+  logic                          excess;
+  err_rec_t                      err;
+
+  okr_tx_credit #(
+      .AvailW(AvailW)
+  ) u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tx_credit_i   (tx_credit_i),
+      .accept_i      (accept),
+      .reload_i      (reload),
+      .start_grant_i (start_grant_i),
+      .start_len_i   (start_len_i),
+      .ds_reserve_i  (ds_reserve_i),
+      .ds_shared_i   (ds_shared_i),
+      .avail_o       (avail),
+      .outstanding_o (outstanding),
+      .returned_o    (returned),
+      .credits_used_o(credits_used),
+      .excess_o      (excess),
+      .err_o         (err)
+  );
+
+  // SENDER AND DOWNSTREAM MODEL
+  // Per VC: flits reserved by a start and not yet sent, flits sent and held downstream, and
+  // credits on their way back through the credit input register.
+  logic [NumVcs-1:0][CountW-1:0] unsent_q;
+  logic [NumVcs-1:0][CountW-1:0] held_q;
+  logic [NumVcs-1:0][CountW-1:0] returning_q;
+  logic [   LenW-1:0]            grant_len;
+  logic [   VcW-1:0]             grant_vc;
+
+  always_comb begin
+    grant_len = '0;
+    grant_vc  = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (start_grant_i[v]) begin
+        grant_len = start_len_i[v];
+        grant_vc  = VcW'(v);
+      end
+    end
+  end
+
+  logic [NumVcs-1:0][CountW-1:0] unsent_d;
+  logic [NumVcs-1:0][CountW-1:0] held_d;
+  logic [NumVcs-1:0][CountW-1:0] returning_d;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      unsent_d[v]    = unsent_q[v];
+      held_d[v]      = held_q[v];
+      returning_d[v] = '0;
+      if (start_grant_i[v]) begin
+        unsent_d[v] = unsent_d[v] + CountW'(start_len_i[v]);
+      end
+      if (send_i && send_vc_i == VcW'(v)) begin
+        unsent_d[v] = unsent_d[v] - 1'b1;
+        held_d[v]   = held_d[v] + 1'b1;
+      end
+      if (tx_credit_i.valid && tx_credit_i.vc == VcW'(v)) begin
+        held_d[v]      = held_d[v] - CountW'(tx_credit_i.count);
+        returning_d[v] = CountW'(tx_credit_i.count);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unsent_q    <= '0;
+      held_q      <= '0;
+      returning_q <= '0;
+    end else if (reload) begin
+      unsent_q    <= '0;
+      held_q      <= '0;
+      returning_q <= '0;
+    end else begin
+      unsent_q    <= unsent_d;
+      held_q      <= held_d;
+      returning_q <= returning_d;
+    end
+  end
+
+  // ASSUMPTIONS
+  // Starts come one at a time, in session, for 1 to 9 flits that fit the available credits,
+  // as the output VC allocator guarantees. A flit leaves only from a started packet, one per
+  // cycle. The downstream is honest: it returns 1 to 15 credits for flits it holds, including
+  // after link-down, when they are ignored.
+  one_start_m: assume property (@(posedge clk_i) (start_grant_i & (start_grant_i - 1'b1)) == '0);
+  start_session_m:
+  assume property (@(posedge clk_i) start_grant_i == '0 || (rst_ni && accept && !reload));
+  start_len_m:
+  assume property (@(posedge clk_i) start_grant_i == '0
+                   || (grant_len != '0 && 32'(grant_len) <= MaxPktFlits
+                       && AvailW'(grant_len) <= avail[grant_vc]));
+  send_started_m:
+  assume property (@(posedge clk_i) !send_i || (rst_ni && accept && unsent_q[send_vc_i] != '0));
+`ifndef FV_POOL
+  honest_return_m:
+  assume property (@(posedge clk_i) !tx_credit_i.valid
+                   || (rst_ni && tx_credit_i.count != '0
+                       && CountW'(tx_credit_i.count) <= held_q[tx_credit_i.vc]));
+`endif
+
+  // The link comes up only while the downstream is ready, which it is once it holds
+  // nothing of the previous session.
+`ifndef FV_POOL
+  link_up_empty_m:
+  assume property (@(posedge clk_i) !rst_ni || !reload || held_q == '0);
+`endif
+
+  // PROPERTIES
+  // Sent minus returned is the outstanding count of every VC, counting flits reserved by a
+  // start and not sent yet. The downstream never holds more than its reserve per VC plus the
+  // shared pool, and an honest downstream never sees its credits clipped.
+  logic [NumVcs-1:0] conserved;
+  logic [CountW+3:0] ds_shared_used;
+
+  always_comb begin
+    ds_shared_used = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      conserved[v] = CountW'(u_dut.out_started[v]) == unsent_q[v] + held_q[v] + returning_q[v];
+      if (held_q[v] > CountW'(ds_reserve_i)) begin
+        ds_shared_used = ds_shared_used + (CountW + 4)'(held_q[v] - CountW'(ds_reserve_i));
+      end
+    end
+  end
+
+  // The pool task needs no model, so it proves the unit's own pool bound with any credit
+  // input. The conservation task takes that bound as proved.
+  // Helpers on the unit's own registers for both tasks.
+  logic [NumVcs-1:0] no_carry;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      no_carry[v] = !u_dut.out_started[v][AvailW];
+    end
+  end
+
+  start_length_h:
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.last_valid_q
+                   || (u_dut.last_len_q != '0 && u_dut.last_len_q <= AvailW'(MaxPktFlits)
+                       && u_dut.last_shared_q <= u_dut.last_len_q));
+  no_carry_h: assert property (@(posedge clk_i) !rst_ni || no_carry == '1);
+
+`ifdef FV_POOL
+  unit_shared_p:
+  assert property (@(posedge clk_i) !rst_ni || !accept
+                   || u_dut.shared_used <= (AvailW + VcW)'(ds_shared_i));
+`else
+  unit_shared_m:
+  assume property (@(posedge clk_i) !rst_ni || !accept
+                   || u_dut.shared_used <= (AvailW + VcW)'(ds_shared_i));
+  conserved_p: assert property (@(posedge clk_i) !rst_ni || !accept || conserved == '1);
+  no_excess_p: assert property (@(posedge clk_i) !rst_ni || !excess);
+  ds_shared_p:
+  assert property (@(posedge clk_i) !rst_ni || ds_shared_used <= (CountW + 4)'(ds_shared_i));
+`endif
+
+  // HELPERS
+  // Registers of the unit that follow the inputs one cycle later. They keep the induction
+  // from starting in a state that no run can reach.
+  logic         start_q;
+  logic [VcW-1:0] start_vc_q;
+  logic [LenW-1:0] start_len_q;
+  link_credit_t credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q     <= 1'b0;
+      start_vc_q  <= '0;
+      start_len_q <= '0;
+      credit_q    <= '0;
+    end else begin
+      start_q     <= start_grant_i != '0;
+      start_vc_q  <= grant_vc;
+      start_len_q <= grant_len;
+      credit_q    <= tx_credit_i;
+    end
+  end
+
+  logic [NumVcs-1:0] in_range;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      in_range[v] = u_dut.out_started[v] <= (AvailW + 1)'(ds_reserve_i) + (AvailW + 1)'(ds_shared_i)
+          && unsent_q[v] <= 12'd1023 && held_q[v] <= 12'd1023 && returning_q[v] <= 12'd15;
+    end
+  end
+
+`ifndef FV_POOL
+  start_register_h:
+  assert property (@(posedge clk_i) !rst_ni
+                   || (u_dut.last_valid_q == start_q
+                       && (!start_q || (u_dut.last_vc_q == start_vc_q
+                                        && u_dut.last_len_q == AvailW'(start_len_q)))));
+  credit_register_h: assert property (@(posedge clk_i) !rst_ni || u_dut.credit_q == credit_q);
+  unsent_start_h:
+  assert property (@(posedge clk_i) !rst_ni || !start_q
+                   || unsent_q[start_vc_q] >= CountW'(start_len_q));
+  range_h: assert property (@(posedge clk_i) !rst_ni || !accept || in_range == '1);
+`endif
+
+endmodule

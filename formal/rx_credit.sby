@@ -1,0 +1,24 @@
+[tasks]
+conservation
+pool
+
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+conservation: read_slang -D OKR_NO_ASSERT okr_pkg.sv okr_rr_arb.sv okr_rx_acct.sv okr_rx_credit.sv rx_credit_fv.sv --top okr_rx_credit_fv
+pool: read_slang -D OKR_NO_ASSERT -D FV_POOL okr_pkg.sv okr_rr_arb.sv okr_rx_acct.sv okr_rx_credit.sv rx_credit_fv.sv --top okr_rx_credit_fv
+prep -top okr_rx_credit_fv
+async2sync
+
+[files]
+../rtl/common/okr_assert.svh
+../rtl/pkg/okr_pkg.sv
+../rtl/common/okr_rr_arb.sv
+../rtl/ingress/okr_rx_acct.sv
+../rtl/ingress/okr_rx_credit.sv
+rx_credit_fv.sv

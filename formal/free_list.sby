@@ -3,7 +3,7 @@ ownership
 
 [options]
 mode prove
-depth 3
+depth 8
 
 [engines]
 smtbmc yices

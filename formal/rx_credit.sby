@@ -4,7 +4,7 @@ pool
 
 [options]
 mode prove
-depth 4
+depth 8
 
 [engines]
 smtbmc bitwuzla

@@ -118,7 +118,9 @@ module okr_rx_credit_fv
   // The buffer frees only flits it holds. A session starts only while the buffer is empty
   // (ready_o), and the upstream's credit state is at reset then.
 `ifdef FV_POOL
+  // The pool task sends on VCs 0 to 3 only. With all eight the solvers did not finish.
   upstream_credit_m: assume property (@(posedge clk_i) !active || upstream_may_send);
+  four_vcs_m: assume property (@(posedge clk_i) !active || flit_vc_i < 3'd4);
 `else
   upstream_limit_m:
   assume property (@(posedge clk_i) !active
@@ -188,6 +190,8 @@ module okr_rx_credit_fv
 `ifdef FV_POOL
   shared_h:
   assert property (@(posedge clk_i) !rst_ni || (CountW + 4)'(u_acct.shared_q) == held_shared);
+  four_vcs_h:
+  assert property (@(posedge clk_i) !rst_ni || (held_q[7:4] == '0 && upstream_q[7:4] == '0));
   upstream_range_h:
   assert property (@(posedge clk_i) !rst_ni
                    || upstream_shared <= (CountW + 4)'(SharedSlots));

@@ -8,7 +8,7 @@ conservation_r4_s0 cons_r4s0
 
 [options]
 mode prove
-depth 4
+depth 8
 
 [engines]
 smtbmc bitwuzla

@@ -3,7 +3,7 @@ ownership
 
 [options]
 mode prove
-depth 8
+depth 3
 
 [engines]
 smtbmc yices

@@ -1,0 +1,22 @@
+[tasks]
+in_order
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D OKR_NO_ASSERT okr_pkg.sv okr_rr_arb.sv okr_ram_1r1w.sv okr_col_buf.sv col_buf_fv.sv --top okr_col_buf_fv
+prep -top okr_col_buf_fv
+async2sync
+
+[files]
+../rtl/common/okr_assert.svh
+../rtl/pkg/okr_pkg.sv
+../rtl/common/okr_rr_arb.sv
+../rtl/common/okr_ram_1r1w.sv
+../rtl/output/okr_col_buf.sv
+col_buf_fv.sv

@@ -6,7 +6,7 @@ mode prove
 depth 3
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D OKR_NO_ASSERT okr_free_list.sv free_list_fv.sv --top okr_free_list_fv

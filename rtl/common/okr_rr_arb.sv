@@ -54,4 +54,28 @@ module okr_rr_arb #(
   `OKR_ASSERT(grant_when_req_a, (|req_i) |-> (|grant_o))
   `OKR_ASSERT_KNOWN(grant_known_a, grant_o)
 
+`ifndef OKR_NO_ASSERT
+  // A held request is passed over by at most N - 1 grants that advance the pointer.
+  localparam int unsigned PassW = $clog2(N + 1);
+  logic [N-1:0][PassW-1:0] passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        if (!req_i[i] || grant_o[i]) begin
+          passed_q[i] <= '0;
+        end else if (advance_i && valid_o && passed_q[i] != '1) begin
+          passed_q[i] <= passed_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < N; i++) begin : gen_pass_checks
+    `OKR_ASSERT(pass_bound_a, 32'(passed_q[i]) < N)
+  end
+`endif
+
 endmodule

@@ -155,6 +155,10 @@ module okr_col_buf_fv
                    || (rd_data[TagW-1:0] == {rd_data[FlitW+1:FlitW], out_seq_q[out_vc_q]}));
   ready_p: assert property (@(posedge clk_i) !rst_ni || ready_ok == '1);
 
+  // The tenth flit of a VC is read, after its pointers have wrapped. This shows that the
+  // assumptions leave room for real traffic.
+  wrap_c: cover property (@(posedge clk_i) rst_ni && out_valid_q && out_seq_q[out_vc_q] == 4'd9);
+
   // HELPERS
   // Where every flit of a VC sits: the channel register and the entries from the read
   // pointer, with its sequence number. They make the proof inductive.

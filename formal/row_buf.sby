@@ -1,9 +1,12 @@
 [tasks]
 in_order
+traffic
 
 [options]
-mode prove
-depth 3
+in_order: mode prove
+in_order: depth 3
+traffic: mode cover
+traffic: depth 16
 
 [engines]
 smtbmc bitwuzla

@@ -142,6 +142,10 @@ module okr_row_buf_fv
   end
 
   in_order_p: assert property (@(posedge clk_i) !rst_ni || out_ok);
+
+  // The tenth flit of a VC leaves, after its pointers have wrapped. This shows that the
+  // assumptions leave room for real traffic.
+  wrap_c: cover property (@(posedge clk_i) rst_ni && flit.valid && out_seq_q[flit.side.out_vc] == 4'd9);
   head_p: assert property (@(posedge clk_i) !rst_ni || head_ok == '1);
 
   // HELPERS

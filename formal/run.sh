@@ -22,11 +22,10 @@ for sby in "$here"/*.sby; do
     secs=$(( $(date +%s) - start ))
     result=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
     engine=$(grep -o 'engine_0 ([^)]*)' "$dir.log" | head -n 1 | sed 's/engine_0 (\(.*\))/\1/')
-    depth=$(grep -m 1 -o 'Checking assertions in step [0-9]*' "$dir.log" | tail -n 1)
     mode=$(awk -v t="$task" '
       /^\[options\]/ {on = 1; next} /^\[/ {on = 0}
       on && ($1 == "mode" || $1 == t ":") {for (i = 1; i <= NF; i++) if ($i == "mode") print $(i + 1)}' "$sby" | tail -n 1)
-    bmc_depth=$(awk -v t="$task" '
+    task_depth=$(awk -v t="$task" '
       /^\[options\]/ {on = 1; next} /^\[/ {on = 0}
       on {for (i = 1; i <= NF; i++) if ($i == "depth" && (i == 1 || $1 == t ":")) print $(i + 1)}' "$sby" | tail -n 1)
     if [ "$rc" -eq 124 ]; then
@@ -34,18 +33,19 @@ for sby in "$here"/*.sby; do
       status=1
     elif [ "$result" = PASS ] && [ "$mode" = prove ]; then
       if grep -q 'k-induction' "$dir.log"; then
-        line="proved (k-induction, $engine, depth $bmc_depth)"
+        line="proved (k-induction, $engine, depth $task_depth)"
       else
         line="proved ($engine)"
       fi
+    elif [ "$result" = PASS ] && [ "$mode" = cover ]; then
+      line="covered within depth $task_depth ($engine)"
     elif [ "$result" = PASS ] && [ "$mode" = bmc ]; then
-      line="bounded, depth $bmc_depth ($engine)"
+      line="bounded, depth $task_depth ($engine)"
     else
       line="FAILED (${result:-no status}, see $dir.log)"
       status=1
     fi
     printf '%-28s %-60s %5d s\n' "$name:$task" "$line" "$secs"
-    : "$depth"
   done
 done
 

@@ -86,8 +86,12 @@ module okr_ingress
   assign session_start = armed_q && link_up_q && ready_q && !cfg_i.port_reset;
   assign session_now = (session_q || session_start) && link_up_q && !cfg_i.port_reset;
   assign session_end = session_q && !session_now;
-  assign ready_d = !cfg_i.port_reset &&
-                   (session_now || (ibuf_empty_i && !tx_discard_busy_i && !order_busy));
+
+  // Ready rises outside a session only from the cycle after the session ends, when a tx
+  // discard started by the link-down is visible. It then holds until a session or port reset,
+  // because a watchdog drain that starts later discards whole packets and leaves no stub.
+  assign ready_d = !cfg_i.port_reset && (session_now || (!session_q && (ready_q ||
+                   (ibuf_empty_i && !tx_discard_busy_i && !order_busy))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -408,8 +412,8 @@ module okr_ingress
 
   // ERROR RECORDS
   // At most two faults are counted in one cycle, one with a discard and one on the rx flit.
-  // A short queue spreads their records over later cycles. A record that finds the queue
-  // full is dropped, and its count is kept.
+  // A short queue spreads their records over later cycles. The queue pops every cycle, so a
+  // discard record always finds room, and a flit record that finds none is reported as lost.
   err_rec_t err_mem_q[ErrDepth];
   logic [ErrPtrW-1:0] err_wr_q;
   logic [ErrPtrW-1:0] err_rd_q;
@@ -446,6 +450,7 @@ module okr_ingress
       err_count_q <= err_count_q + ErrCountW'(push_disc_rec) + ErrCountW'(push_flit_rec) -
                      ErrCountW'(err_pop);
       err_q <= err_pop ? err_mem_q[err_rd_q] : '0;
+      err_q.lost <= UnitLostW'(flit_rec.valid && !push_flit_rec);
     end
   end
 
@@ -461,7 +466,9 @@ module okr_ingress
   `OKR_ASSERT(write_in_session_a, wr_o.valid |-> session_now)
   `OKR_ASSERT(no_credit_outside_session_a, rx_credit_o.valid |-> rx_session_o)
   `OKR_ASSERT(route_req_on_header_a, route_req_o.valid |-> wr_o.valid && wr_o.first)
+  `OKR_ASSERT(disc_rec_kept_a, disc_rec.valid |-> push_disc_rec)
   `OKR_ASSERT(ready_not_in_port_reset_a, ready_o |-> !$past(cfg_i.port_reset))
+  `OKR_ASSERT(ready_holds_a, ready_q && !session_q && !cfg_i.port_reset |=> ready_q)
   `OKR_ASSERT(idle_when_ready_outside_session_a,
               ready_o && !session_q && !link_up_q |-> acct_empty && !order_busy)
   `OKR_ASSERT_KNOWN(ready_known_a, ready_o)

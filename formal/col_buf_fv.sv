@@ -50,7 +50,6 @@ module okr_col_buf_fv
   logic       [NumVcs-1:0]           flit_rdy;
   logic       [NumVcs-1:0]           drain_rdy;
   logic                              drain_start;
-  logic                              drain_busy;
   logic       [NumVcs-1:0]           waiting;
   logic       [   FlitW+1:0]         rd_data;
   logic       [ SwBufIdxW:0]         occupancy;
@@ -67,7 +66,6 @@ module okr_col_buf_fv
       .drain_i      (drain_i),
       .drain_rdy_o  (drain_rdy),
       .drain_start_o(drain_start),
-      .drain_busy_o (drain_busy),
       .waiting_o    (waiting),
       .rd_valid_i   (rd_valid_i),
       .rd_vc_i      (rd_vc_i),

@@ -55,6 +55,7 @@ module okr_tx_credit_fv
 
   // DESIGN
   logic [NumVcs-1:0][AvailW-1:0] avail;
+  logic [NumVcs-1:0][AvailW-1:0] reserve;
   logic [NumVcs-1:0]             outstanding;
   logic [NumVcs-1:0]             returned;
   logic [  OccW-1:0]             credits_used;
@@ -74,6 +75,7 @@ module okr_tx_credit_fv
       .ds_reserve_i  (ds_reserve_i),
       .ds_shared_i   (ds_shared_i),
       .avail_o       (avail),
+      .reserve_o     (reserve),
       .outstanding_o (outstanding),
       .returned_o    (returned),
       .credits_used_o(credits_used),

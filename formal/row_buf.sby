@@ -1,0 +1,24 @@
+[tasks]
+in_order
+traffic
+
+[options]
+in_order: mode prove
+in_order: depth 3
+traffic: mode cover
+traffic: depth 16
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D OKR_NO_ASSERT okr_pkg.sv okr_ram_1r1w.sv okr_row_buf.sv row_buf_fv.sv --top okr_row_buf_fv
+prep -top okr_row_buf_fv
+async2sync
+
+[files]
+../rtl/common/okr_assert.svh
+../rtl/pkg/okr_pkg.sv
+../rtl/common/okr_ram_1r1w.sv
+../rtl/switch/okr_row_buf.sv
+row_buf_fv.sv

@@ -237,9 +237,9 @@ packets for the port's own output, which cannot move while its link is down.
 output, which takes up to ``WDOG_TIMEOUT`` plus the drain of the waiting
 packets. With ``WDOG_TIMEOUT`` at 0 nothing drains the output, so the port
 stays not ready. Software recovers such a port by setting port reset, which
-discards the packets waiting for its output, and clearing it again. We keep
-this rather than discard at every link-down, because a short outage of a
-link must not cost the packets that wait for it.
+discards the packets waiting for its output, and clearing it again. Note that
+the packets waiting for the output are lost in both cases, even when the
+outage itself is short.
 
 Transmit
 --------

@@ -145,11 +145,12 @@ Other known issues:
   packets of its own input that are queued in a row buffer VC behind packets
   for the down output. The link cannot come back before that drain, so even a
   short outage costs the good packets waiting for that output, which breaks
-  use case 2 (`clos2x2` `bad_neighbor` drains 541 good packets at ports that
-  went down). With `WDOG_TIMEOUT` at 0 such a port stays not ready until
-  software sets and clears its port reset. No RTL fix is in place, because it
-  needs a change of the session rule or of the output's link-down behaviour,
-  and no test covers the port reset recovery yet.
+  use case 2. `clos2x2` `bad_neighbor` seed 1 loses 541 good packets, all
+  drained at ports that went down, which fits this cause but has not been
+  traced packet by packet. With `WDOG_TIMEOUT` at 0 such a port stays not
+  ready until software sets and clears its port reset. No RTL fix is in place,
+  because it needs a change of the session rule or of the output's link-down
+  behaviour, and no test covers the port reset recovery yet.
 - Verilator `-Wall` runs on the radix-64 tile and the radix-4 router rather
   than on the flat radix-64 router, which takes over 8 minutes and 6 GB.
 - Not built or run yet: SymbiYosys proofs, coverage, `make pnr`, gate-level

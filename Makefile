@@ -60,7 +60,7 @@ clean:
 FORMAL_OUT     ?= build/formal
 FORMAL_TIMEOUT ?= 600
 formal:
-	formal/run.sh $(FORMAL_OUT) $(FORMAL_TIMEOUT)
+	formal/run.sh $(FORMAL_OUT) $(FORMAL_TIMEOUT) $(JOBS)
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy and run against its test.

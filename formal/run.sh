@@ -1,20 +1,19 @@
 #!/usr/bin/env bash
 # Runs every SymbiYosys task of formal/ and prints one line per property group.
-# Usage: formal/run.sh <build dir> [timeout seconds per task]
+# Usage: formal/run.sh <build dir> [timeout seconds per task] [parallel tasks]
 set -u
 
 out=${1:-build/formal}
 limit=${2:-600}
+jobs=${3:-$(nproc)}
 here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 status=0
 
-for sby in "$here"/*.sby; do
-  name=$(basename "$sby" .sby)
-  tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$sby" | grep -v '^\[' | awk 'NF {print $1}')
-  for task in $tasks; do
-    dir="$out/${name}_${task}"
+run_task() {
+    local sby=$1 name=$2 task=$3
+    local dir="$out/${name}_${task}"
     rm -rf "$dir"
     start=$(date +%s)
     (cd "$here" && timeout "$limit" sby -f "$sby" "$task" -d "$dir" > "$dir.log" 2>&1)
@@ -30,7 +29,6 @@ for sby in "$here"/*.sby; do
       on {for (i = 1; i <= NF; i++) if ($i == "depth" && (i == 1 || $1 == t ":")) print $(i + 1)}' "$sby" | tail -n 1)
     if [ "$rc" -eq 124 ]; then
       line="FAILED (timed out after ${limit} s)"
-      status=1
     elif [ "$result" = PASS ] && [ "$mode" = prove ]; then
       if grep -q 'k-induction' "$dir.log"; then
         line="proved (k-induction, $engine, depth $task_depth)"
@@ -43,10 +41,34 @@ for sby in "$here"/*.sby; do
       line="bounded, depth $task_depth ($engine)"
     else
       line="FAILED (${result:-no status}, see $dir.log)"
-      status=1
     fi
-    printf '%-28s %-60s %5d s\n' "$name:$task" "$line" "$secs"
+    printf '%-28s %-60s %5d s\n' "$name:$task" "$line" "$secs" > "$dir.result"
+}
+
+# Tasks run side by side, and their lines are printed in file order.
+results=()
+for sby in "$here"/*.sby; do
+  name=$(basename "$sby" .sby)
+  tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$sby" | grep -v '^\[' | awk 'NF {print $1}')
+  for task in $tasks; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
+    rm -f "$out/${name}_${task}.result"
+    run_task "$sby" "$name" "$task" &
+    results+=("$out/${name}_${task}.result")
   done
+done
+wait
+
+for result in "${results[@]}"; do
+  if [ -s "$result" ]; then
+    cat "$result"
+    grep -q 'FAILED' "$result" && status=1
+  else
+    echo "$(basename "$result" .result) FAILED (no result)"
+    status=1
+  fi
 done
 
 exit $status

@@ -1,11 +1,14 @@
 #!/usr/bin/env python3
 """Build one Verilator binary per configuration and run the test list."""
 import argparse
-import concurrent.futures
 import os
+import queue
 import re
+import shutil
 import subprocess
 import sys
+import threading
+import time
 
 # Configuration: testbench top, its file list, build variant, rows, columns.
 CONFIGS = {
@@ -50,7 +53,45 @@ def read_list(path, only, seeds):
     return tests
 
 
-def build(config, out, threads):
+class JobPool:
+    """A GNU make jobserver shared by every build and test, so that no core idles."""
+
+    def __init__(self, jobs, shared=""):
+        self.jobs = jobs
+        if shared:
+            self.read_fd, self.write_fd = (int(fd) for fd in shared.split(","))
+        else:
+            self.read_fd, self.write_fd = os.pipe()
+            os.write(self.write_fd, b"+" * jobs)
+
+    def acquire(self):
+        return os.read(self.read_fd, 1)
+
+    def release(self, token):
+        os.write(self.write_fd, token)
+
+    def make_env(self):
+        env = dict(os.environ)
+        env["MAKEFLAGS"] = f"-j{self.jobs} --jobserver-auth={self.read_fd},{self.write_fd}"
+        env.pop("MAKELEVEL", None)
+        # Builds that differ in one module, such as the mutants, share most of their objects.
+        if shutil.which("ccache"):
+            env["OBJCACHE"] = "ccache"
+            env.setdefault("CCACHE_DIR", os.path.abspath(os.path.join("build", "ccache")))
+            env["CCACHE_BASEDIR"] = os.getcwd()
+            env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+        return env
+
+
+def timed(cmd, **kwargs):
+    """Run a command and return its exit code and the CPU seconds of it and its children."""
+    process = subprocess.Popen(cmd, **kwargs)
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+def build(config, out, pool, coverage):
     top, filelist, variant, rows, cols = CONFIGS[config]
     obj = os.path.join(out, config)
     cmd = ["verilator", "--main", "--exe", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint",
@@ -59,6 +100,8 @@ def build(config, out, threads):
            f"-GBuild={variant}", f"-GNumRows={rows}", f"-GNumCols={cols}",
            "-f", "rtl/okr_common.f", "-f", "rtl/okr_router.f", "-f", filelist,
            "lint/verilator.vlt"]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user", "-f", "dv/cover/cover.f", "dv/cover/cover.vlt"]
     os.makedirs(obj, exist_ok=True)
     # The testbench's test tasks are inlined into one very large coroutine in the root class,
     # which takes minutes to compile optimized. It is compiled without optimization, and the
@@ -67,20 +110,32 @@ def build(config, out, threads):
         handle.write(f"OPT_FAST := -O1\nOPT_SLOW := -O1\nOPT_GLOBAL := -O1\n"
                      f"V{top}___024root__%.o: OPT_FAST := -O0\n"
                      f"V{top}___024root__%.o: VK_PCH_I_FAST := -include V{top}__pch.h\n")
-    with open(os.path.join(obj, "build.log"), "w") as log:
-        result = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT)
-        if result.returncode == 0:
-            result = subprocess.run(["make", "-C", obj, "-f", f"V{top}.mk", "-f", "opt.mk",
-                                     f"-j{threads}"], stdout=log, stderr=subprocess.STDOUT)
-    return config, result.returncode == 0
+    # Verilator runs on one token of the pool, and make then shares the pool through the
+    # jobserver, its first job on that same token.
+    token = pool.acquire()
+    try:
+        start = time.monotonic()
+        with open(os.path.join(obj, "build.log"), "w") as log:
+            code, cpu = timed(cmd, stdout=log, stderr=subprocess.STDOUT)
+            verilate = cpu
+            if code == 0:
+                code, cpu = timed(["make", "-C", obj, "-f", f"V{top}.mk", "-f", "opt.mk"],
+                                  stdout=log, stderr=subprocess.STDOUT, env=pool.make_env(),
+                                  pass_fds=(pool.read_fd, pool.write_fd))
+    finally:
+        pool.release(token)
+    return config, code == 0, verilate, verilate + cpu, time.monotonic() - start
 
 
-def run(test, out, timeout):
+def run(test, out, timeout, pool):
     binary = os.path.join(out, test["config"], "tb")
     tag = f"{test['config']}/{test['name']}/{test['seed']}"
     log_path = os.path.join(out, test["config"], f"{test['name']}_{test['seed']}.log")
+    cover_path = os.path.join(out, test["config"], f"cov_{test['name']}_{test['seed']}.dat")
     cmd = [binary, f"+test={test['name']}", f"+seed={test['seed']}", "+verilator+rand+reset+2",
-           f"+verilator+seed+{test['seed'] + 1}"]
+           f"+verilator+seed+{test['seed'] + 1}", f"+verilator+coverage+file+{cover_path}"]
+    token = pool.acquire()
+    start = time.monotonic()
     try:
         result = subprocess.run(cmd, capture_output=True, text=True, timeout=timeout)
         text = result.stdout + result.stderr
@@ -88,6 +143,9 @@ def run(test, out, timeout):
     except subprocess.TimeoutExpired as expired:
         text = (expired.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n"
         code = -1
+    finally:
+        pool.release(token)
+    seconds = time.monotonic() - start
     with open(log_path, "w") as log:
         log.write(text)
     passed = [l for l in text.splitlines() if l.startswith("TEST PASSED")]
@@ -95,7 +153,7 @@ def run(test, out, timeout):
     metrics = [l for l in text.splitlines() if l.startswith("METRIC ")]
     ok = code == 0 and len(passed) == 1 and not failed
     reason = failed[0] if failed else ("no result line" if not passed else f"exit code {code}")
-    return tag, test["xfail"], ok, reason, metrics, log_path
+    return tag, test["xfail"], ok, reason, metrics, log_path, seconds
 
 
 def main():
@@ -106,50 +164,90 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--seeds", default="", help="seed range such as 1-50")
+    parser.add_argument("--jobserver", default="",
+                        help="read and write descriptors of a pool shared with other runs")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-point coverage")
     args = parser.parse_args()
 
     tests = read_list(args.list, args.only, args.seeds)
     if not tests:
         sys.exit("no tests selected")
-    configs = sorted({t["config"] for t in tests})
     os.makedirs(args.out, exist_ok=True)
 
-    # BUILD
-    threads = max(1, args.jobs // len(configs))
-    broken = set()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs)) as pool:
-        for config, ok in pool.map(lambda c: build(c, args.out, threads), configs):
-            print(f"BUILD {'ok    ' if ok else 'FAILED'} {config}", flush=True)
-            if not ok:
-                broken.add(config)
-
-    # RUN
-    failures = 0
+    # The testbenches of the whole router build longest, so they start first.
+    configs = sorted({t["config"] for t in tests},
+                     key=lambda c: (CONFIGS[c][0] != "tb_router", -CONFIGS[c][3], c))
+    pool = JobPool(args.jobs, args.jobserver)
     lines = []
-    runnable = [t for t in tests if t["config"] not in broken]
-    for test in tests:
-        if test["config"] in broken:
+    timing = []
+    failures = 0
+
+    def report(tag, xfail, ok, reason, metrics, log_path, seconds):
+        nonlocal failures
+        if ok:
+            status = "XPASS" if xfail else "PASS "
+        elif xfail:
+            status = "XFAIL"
+        else:
+            status = "FAIL "
             failures += 1
-            lines.append(f"FAIL  {test['config']}/{test['name']}/{test['seed']}: build failed")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for tag, xfail, ok, reason, metrics, log_path in pool.map(
-                lambda t: run(t, args.out, args.timeout), runnable):
-            if ok:
-                status = "XPASS" if xfail else "PASS "
-            elif xfail:
-                status = "XFAIL"
-            else:
-                status = "FAIL "
-                failures += 1
-            line = f"{status} {tag}" + ("" if ok else f": {reason} ({log_path})")
-            print(line, flush=True)
-            lines.append(line)
-            for metric in metrics:
-                lines.append(f"{metric} [{tag}]")
-                print(f"  {metric}", flush=True)
+        line = f"{status} {tag}" + ("" if ok else f": {reason} ({log_path})")
+        print(line, flush=True)
+        lines.append(line)
+        timing.append(f"run   {tag:40} {seconds:7.1f} s wall")
+        for metric in metrics:
+            lines.append(f"{metric} [{tag}]")
+            print(f"  {metric}", flush=True)
+
+    # BUILD AND RUN
+    # One thread per build and per test, each waiting for a token of the pool. A configuration's
+    # tests start as soon as its own binary is built.
+    start = time.monotonic()
+    results = queue.Queue()
+
+    def spawn(kind, function, *arguments):
+        def body():
+            try:
+                results.put((kind, function(*arguments)))
+            except Exception as error:  # reported, never lost
+                results.put(("error", f"{kind} {arguments[0]}: {error!r}"))
+        threading.Thread(target=body, daemon=True).start()
+
+    for config in configs:
+        spawn("build", build, config, args.out, pool, args.coverage)
+    pending = len(configs)
+    while pending:
+        kind, result = results.get()
+        pending -= 1
+        if kind == "error":
+            failures += 1
+            print(f"FAIL  {result}", flush=True)
+            lines.append(f"FAIL  {result}")
+        elif kind == "run":
+            report(*result)
+        else:
+            config, ok, verilate, cpu, seconds = result
+            print(f"BUILD {'ok    ' if ok else 'FAILED'} {config}", flush=True)
+            timing.append(f"build {config:12} {seconds:7.1f} s wall {cpu:7.1f} s cpu "
+                          f"(verilator {verilate:.1f} s cpu)")
+            selected = [t for t in tests if t["config"] == config]
+            if not ok:
+                for test in selected:
+                    failures += 1
+                    line = f"FAIL  {config}/{test['name']}/{test['seed']}: build failed"
+                    print(line, flush=True)
+                    lines.append(line)
+                continue
+            for test in selected:
+                spawn("run", run, test, args.out, args.timeout, pool)
+            pending += len(selected)
+    timing.append(f"total {time.monotonic() - start:.1f} s wall with {args.jobs} jobs")
 
     with open(os.path.join(args.out, "summary.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(args.out, "timing.txt"), "w") as handle:
+        handle.write("\n".join(timing) + "\n")
     print(f"{len(tests)} tests, {failures} unexpected failures")
     return 1 if failures else 0
 

@@ -139,27 +139,33 @@ def apply(row, root):
     return True
 
 
-def run_one(row, jobs):
+def run_one(row, selection, pool_fds, jobs):
     work = os.path.join("build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     # The copy is the committed tree, so that work in progress never reaches a mutant.
     subprocess.run(f"git archive HEAD | tar -x -C {work}", shell=True, check=True)
     if not apply(row, work):
-        return row, "GONE    ", False
+        return row, "GONE    ", False, []
     result = subprocess.run(["python3", "scripts/run_tests.py", "--out", "build/test",
-                             "--only", row["test"], "--jobs", str(jobs), "--timeout", "900"],
-                            cwd=work, capture_output=True, text=True)
+                             "--only", selection, "--jobs", str(jobs), "--timeout", "900",
+                             "--jobserver", ",".join(str(fd) for fd in pool_fds)],
+                            cwd=work, capture_output=True, text=True, pass_fds=pool_fds)
     text = result.stdout
+    with open(os.path.join(work, "result.txt"), "w") as handle:
+        handle.write(text + result.stderr)
     # A wall-clock time-out is no kill. The testbench's cycle watchdog reports a failure.
     fails = [l for l in text.splitlines() if l.startswith("FAIL ")]
+    killers = [l.split()[1].rstrip(":") for l in fails
+               if "time-out" not in l and "build failed" not in l]
+    # An xfail test reports XFAIL, never FAIL, so it cannot kill a mutant.
     if " tests, " not in text:
-        return row, "NORUN   ", False
+        return row, "NORUN   ", False, []
     if "BUILD FAILED" in text:
-        return row, "NOBUILD ", False
-    if any("time-out" not in l and "build failed" not in l for l in fails):
-        return row, "KILLED  ", True
-    return row, "SURVIVED", False
+        return row, "NOBUILD ", False, []
+    if killers:
+        return row, "KILLED  ", True, killers
+    return row, "SURVIVED", False, []
 
 
 def run(args):
@@ -167,12 +173,19 @@ def run(args):
             and (not args.ids or r["id"] in args.ids) and not r.get("waiver")]
     if not rows:
         sys.exit("no mutants selected")
+    # Every build and test of every mutant shares one pool of job tokens.
+    pool_fds = os.pipe()
+    os.write(pool_fds[1], b"+" * args.jobs)
+    os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join("build", "ccache")))
     survivors = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        for row, status, killed in pool.map(lambda r: run_one(r, args.jobs), rows):
+        for row, status, killed, killers in pool.map(
+                lambda r: run_one(r, args.test or r["test"], pool_fds, args.jobs), rows):
             survivors += 0 if killed else 1
             print(f"{row['id']} {status} {row['file']}:{row['line']}  {row['old']}  ->  "
                   f"{row['new']}", flush=True)
+            if args.test and killers:
+                print(f"    killed by {' '.join(killers)}", flush=True)
     print(f"{len(rows)} mutants, {survivors} not killed")
     return 1 if survivors else 0
 
@@ -188,8 +201,10 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--units", nargs="*")
     r.add_argument("--ids", nargs="*")
-    r.add_argument("--jobs", type=int, default=2)
-    r.add_argument("--parallel", type=int, default=4)
+    r.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                   help="job tokens shared by all mutants")
+    r.add_argument("--parallel", type=int, default=4, help="mutants run at once")
+    r.add_argument("--test", default="", help="run every mutant against this selection instead")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

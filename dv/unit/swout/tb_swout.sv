@@ -186,6 +186,53 @@ module tb_swout #(
   longint                    drain_fall        [  NumRows]                           [NumVcs];
   logic      [   NumVcs-1:0] drain_prev        [  NumRows];
 
+  // COLUMN BUFFER RESIDENCE
+  // Flits of one column buffer VC are timed from the column channel to their column credit.
+  // Flits already held at the start are skipped, because the buffer is first in, first out.
+  bit                        watch_on = 1'b0;
+  int                        watch_row;
+  int                        watch_out;
+  int                        watch_vc;
+  int                        watch_skip;
+  int                        watch_count;
+  longint                    watch_worst;
+  longint                    watch_q           [        $];
+
+  function automatic void watch_start(int row, int out_row, int vc);
+    watch_row = row;
+    watch_out = out_row;
+    watch_vc = vc;
+    watch_skip = model.col_inflight[row][out_row][vc];
+    watch_count = 0;
+    watch_worst = 0;
+    watch_q.delete();
+    watch_on = 1'b1;
+  endfunction
+
+  // Flits still held at the end count with their age so far.
+  function automatic void watch_stop();
+    watch_on = 1'b0;
+    if (watch_q.size() != 0 && cyc - watch_q[0] > watch_worst) watch_worst = cyc - watch_q[0];
+  endfunction
+
+  always @(negedge clk) begin
+    if (watch_on && rst_n) begin
+      if (col_credit_out[watch_out][watch_row].valid &&
+          int'(col_credit_out[watch_out][watch_row].vc) == watch_vc) begin
+        if (watch_skip > 0) begin
+          watch_skip--;
+        end else if (watch_q.size() != 0) begin
+          if (cyc - watch_q[0] > watch_worst) watch_worst = cyc - watch_q[0];
+          void'(watch_q.pop_front());
+          watch_count++;
+        end
+      end
+      if (col_out[watch_row][watch_out].valid &&
+          int'(col_out[watch_row][watch_out].side.out_vc) == watch_vc)
+        watch_q.push_back(cyc);
+    end
+  end
+
   // SOURCES AND DRIVERS
   function automatic int queued_pkts(int source);
     int total;
@@ -1637,6 +1684,75 @@ module tb_swout #(
     final_checks("drain of an idle VC");
   endtask
 
+  // TWO VCS IN DRAIN
+  // Two VCs of one column buffer are in drain at once. The lower VC keeps a packet start at the
+  // column head in nearly every cycle, and the upper VC must still lose its packets within the
+  // timeout plus 64 cycles.
+  task automatic test_drain_two_vcs();
+    int     out_row;
+    int     row;
+    int     low;
+    int     high;
+    int     timeout;
+    longint start;
+    start_test();
+    out_row = 1 % NumRows;
+    row = 2 % NumRows;
+    low = 2;
+    high = 6;
+    timeout = 200;
+    cfg_drv[out_row].wdog_timeout = 16'(timeout);
+    model.allow_missing[out_row] = 1'b1;
+    links_up();
+    for (int c = 0; c < 2; c++) begin
+      add_flow(input_at(row, c), out_row, low);
+      set_source(input_at(row, c), len_mask(1), -1, 3);
+    end
+    add_flow(input_at(row, 2), out_row, high);
+    set_source(input_at(row, 2), 9'b111111111, -1, 3);
+    wait_cycles(300);
+
+    // Neighbor stops
+    sink_stuck[out_row] = 1'b1;
+    start = cyc;
+    while (!(drain[out_row][low] && drain[out_row][high])) begin
+      @(posedge clk);
+      if (cyc - start > 4 * timeout + 1000) begin
+        model.error($sformatf(
+                    "drain not entered on VCs %0d and %0d (drain %b)", low, high, drain[out_row]));
+        finish_test();
+      end
+    end
+
+    // Residence of the upper VC while both drain
+    watch_start(row, out_row, high);
+    wait_cycles(4 * timeout);
+    watch_stop();
+    metrics.push_back($sformatf(
+                      "METRIC drain_two_vcs flits_drained=%0d worst_residence=%0d limit=%0d",
+                      watch_count,
+                      watch_worst,
+                      timeout + 64
+                      ));
+    if (watch_worst > timeout + 64)
+      model.error($sformatf(
+                  "VC %0d flit held %0d cycles in column buffer %0d while in drain, limit %0d",
+                  high,
+                  watch_worst,
+                  row,
+                  timeout + 64
+                  ));
+    if (watch_count == 0)
+      model.error($sformatf("VC %0d drained nothing in %0d cycles", high, 4 * timeout));
+
+    // Neighbor resumes
+    stop_sources();
+    sink_stuck[out_row] = 1'b0;
+    wait_quiet(20000, "two VCs in drain");
+    final_checks("two VCs in drain");
+    if (model.count_of(out_row, CauseDrain) == 0) model.error("two VCs in drain discarded nothing");
+  endtask
+
   // LINK SHARE
   // Eight VCs saturate one output. Dragonfly shares the link equally by VC, Clos by the traffic
   // class weights, with a zero weight taken as one.
@@ -1867,6 +1983,7 @@ module tb_swout #(
       "link_share":      test_link_share();
       "credit_starve":   test_credit_starve();
       "drain_idle_vc":   test_drain_idle_vc();
+      "drain_two_vcs":   test_drain_two_vcs();
       "random":          test_random(RandomPlain);
       "random_stalls":   test_random(RandomStalls);
       "random_sessions": test_random(RandomSessions);

@@ -8,13 +8,14 @@ JOBS       ?= $(shell nproc)
 ONLY       ?=
 SEEDS      ?=
 
-.PHONY: ci lint test accept elab mutants synth clean
+.PHONY: ci lint test accept elab coverage mutants synth clean
 
-# The output unit's mutants join CI once its surviving mutant has a test (see the README).
-CI_MUTANT_UNITS := ingress inbuf route switch csr
+# Coverage runs in CI, and while a target is missed (see the README) it reports without failing.
+CI_COVERAGE_STRICT ?= 0
 
 ci: lint test elab
-	$(MAKE) mutants MUTANT_UNITS="$(CI_MUTANT_UNITS)"
+	$(MAKE) coverage COVERAGE_STRICT=$(CI_COVERAGE_STRICT)
+	$(MAKE) mutants
 
 # LINT
 # Verilator takes many minutes on the flat radix-64 router, so it checks the radix-64 tile and the
@@ -32,9 +33,22 @@ lint:
 	done
 
 # TEST
+# The test binaries carry line coverage and the cover points, so make coverage reads the data
+# of these very runs.
+TEST_OUT ?= build/test
+
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)') \
-	  $(if $(SEEDS),--seeds $(SEEDS))
+	python3 scripts/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --coverage \
+	  $(if $(ONLY),--only '$(ONLY)') $(if $(SEEDS),--seeds $(SEEDS))
+
+# COVERAGE
+# Merges the coverage data of the last make test and checks it against the targets. It runs
+# make test first when no data is there.
+COVERAGE_STRICT ?= 1
+
+coverage:
+	@ls $(TEST_OUT)/*/cov_*.dat > /dev/null 2>&1 || $(MAKE) test
+	python3 scripts/coverage.py --out $(TEST_OUT) $(if $(filter 0,$(COVERAGE_STRICT)),--report-only)
 
 # ACCEPT
 # The acceptance runs at radix 64. Each build takes a long time, so it runs outside CI.
@@ -59,7 +73,7 @@ clean:
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy and run against its test.
 MUTANT_UNITS ?=
 mutants:
-	python3 scripts/mutants.py run --jobs 2 --parallel $$(( $(JOBS) / 2 )) \
+	python3 scripts/mutants.py run --jobs $(JOBS) --parallel $(JOBS) \
 	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 # SYNTH

@@ -1,0 +1,150 @@
+Test plan
+=========
+
+We verify Okeechobee-RTR with self-checking simulations in Verilator, against
+transaction-level models written from the interface and microarchitecture
+notes. The router testbench runs the whole router at radix 4 and 16 in both
+builds. Three unit testbenches cover the hardest units at their own pins: the
+input buffer with the ingress checker, the route unit, and one column of
+subswitches with their output ports. Each test is one line of the test list
+(``dv/tests.list``), named by configuration, test and seed, and every test
+reports exactly one result line.
+
+Sign-off rests on three measures, all run in CI:
+
+* ``make test`` passes, with failing tests only where they are marked
+  ``xfail`` and listed as known issues in the README.
+* ``make coverage`` reaches the line and branch targets and hits every cover
+  point below.
+* ``make mutants`` kills every mutant of the table that is not waived.
+
+Coverage
+--------
+
+The coverage build is the test build with Verilator line coverage and cover
+properties enabled. Coverage is collected over the RTL only, because the
+testbench files are switched off in ``dv/cover/cover.vlt``. The data of every
+test of the list is merged with ``verilator_coverage``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+     - Counted from
+   * - Lines
+     - 90% of the design
+     - lines of the merged lcov file, per ``rtl/<unit>/``
+   * - Branches
+     - 90% of the design
+     - ``if``, ``else`` and ``case`` arms of Verilator line coverage
+   * - Cover points
+     - every point hit at least once
+     - ``v_user`` points of the merged data
+
+Exclusions are ``coverage_off`` lines in ``dv/cover/cover.vlt``, each with its
+reason. A unit below 90% is listed with what it misses rather than excluded.
+``get_coverage()`` returns 0 in Verilator, so the cover points are read from
+the merged data file and never from the simulation.
+
+Cover points
+------------
+
+The cover points sit in bind modules under ``dv/cover``, one per design
+module, so the RTL is unchanged. The round-robin arbiter points are counted
+per arbiter instance (for example ``u_col_buf.u_drain_arb``), since that
+arbiter serves many allocators. All other points count over every instance
+and both builds.
+
+Corner cases of the requirements:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cover point
+     - Expected from
+   * - Tail lost just before link-down
+     - ``okr_ingress_cover.link_down_open_c``
+     - ``ibuf`` ``link_down``, router ``link_down``
+   * - Excess credit on a VC with nothing outstanding
+     - ``okr_tx_credit_cover.excess_nothing_outstanding_c``
+     - ``swout`` ``excess_credit``
+   * - Table commit racing a lookup
+     - ``okr_route_cover.commit_during_lookup_c``, ``commit_with_request_c``
+     - ``route`` ``commit_race``, router ``commit``
+   * - All other inputs converging on one output
+     - ``okr_output_cover.all_rows_converge_c``, ``okr_out_vc_cover.all_rows_contend_c``
+     - ``swout`` ``converge``, router ``hotspot``
+   * - Bad packet with its VC exactly at its reservation boundary
+     - ``okr_ingress_cover.bad_at_reserve_c``
+     - ``ibuf`` ``reservation``
+
+Ingress faults by VC state. Every header fault is covered with its VC closed,
+open (which also truncates the open packet) and discarding:
+
+* ``poison``, ``hdr_check``, ``bad_vc``, ``dest_range`` and ``overrun_hdr``,
+  each as ``<fault>_closed_c``, ``<fault>_open_c`` and ``<fault>_discard_c``;
+* ``truncation_c`` (a good header on an open VC) and
+  ``truncation_timeout_c`` (the open-packet timeout);
+* payload faults on an open VC: ``overlength_c``, ``poison_payload_c`` and
+  ``overrun_payload_c``;
+* ``framing_c`` (a payload flit on a closed VC) and ``discard_tail_c``;
+* route faults as they return to an open or a closed VC:
+  ``unknown_dest_open_c``, ``unknown_dest_closed_c``,
+  ``table_uncorr_open_c`` and ``table_uncorr_closed_c``;
+* link-down with a VC open, closed or discarding: ``link_down_open_c``,
+  ``link_down_closed_c`` and ``link_down_discard_c``.
+
+Input buffer accounting (``okr_rx_acct_cover``):
+
+* ``write_crosses_reserve_c``, a write that takes the first shared slot of
+  its VC;
+* ``shared_full_c``, the shared pool full;
+* ``shared_full_reserve_left_c``, a write into the reserve while the pool is
+  full;
+* ``vc_refused_c``, a VC with no slot left.
+
+Output VC states (``okr_out_vc_cover``). The head of an output VC is idle,
+owned (claimed, no credits), started (credits taken, nothing sent), sending,
+or discarding. Link-down and port reset are covered in each state, as
+``link_down_<state>_c`` and ``port_reset_<state>_c``, and link-down also with
+a second packet claimed behind the head (``link_down_next_c``). Drain is
+covered on an owned and on a sending head.
+
+Allocator contention:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Allocator
+     - Cover points
+   * - Subswitch arbiter (``okr_sw_arb``)
+     - two or more requests, every input requesting, an urgent request
+       against others, two urgent requests, an age tie, an age tie broken by
+       a lock holder
+   * - Output VC claim and every round-robin arbiter (``okr_rr_arb``)
+     - two or more requests, all requesting, contention while the grant is
+       not taken
+   * - Link arbiter (``okr_link_arb``)
+     - two or more VCs, all eight VCs
+   * - Column buffer drain (``okr_output_cover``)
+     - two VCs of one column buffer draining at once
+
+CSR error responses. Every cause of ``pslverr_o`` in the interface notes has
+a point: an unprivileged write, a read with strobes, an unaligned address, an
+unmapped global word, an address in no region, a write to a read-only global
+register, an unmapped port register and a write to a read-only port register
+(``okr_csr_cover`` and ``okr_port_csr_cover``). A table access held behind a
+pending commit and the error response at the pins are covered too.
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds 30 one-line faults drawn
+with ``shuf`` across the units, half in control logic, plus any row kept with
+a waiver. Each row names the one test that kills it. ``make mutants`` applies
+each row to a copy of the committed tree and runs that test. A build error or
+a wall-clock time-out is no kill, and the testbench's cycle watchdog is. A
+row leaves the table only if it does not build or its line is gone, and new
+draws only add rows.

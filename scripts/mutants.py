@@ -159,7 +159,7 @@ def run_one(row, selection, pool_fds, jobs):
     killers = [l.split()[1].rstrip(":") for l in fails
                if "time-out" not in l and "build failed" not in l]
     # An xfail test reports XFAIL, never FAIL, so it cannot kill a mutant.
-    if " tests, " not in text:
+    if " tests, " not in text or "\nERROR " in "\n" + text:
         return row, "NORUN   ", False, []
     if "BUILD FAILED" in text:
         return row, "NOBUILD ", False, []

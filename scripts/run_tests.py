@@ -4,6 +4,7 @@ import argparse
 import os
 import queue
 import re
+import select
 import shutil
 import subprocess
 import sys
@@ -64,8 +65,17 @@ class JobPool:
             self.read_fd, self.write_fd = os.pipe()
             os.write(self.write_fd, b"+" * jobs)
 
+    # Make sets the pipe non-blocking, so a read waits in select until a token is there.
     def acquire(self):
-        return os.read(self.read_fd, 1)
+        while True:
+            try:
+                token = os.read(self.read_fd, 1)
+            except BlockingIOError:
+                select.select([self.read_fd], [], [])
+                continue
+            if token:
+                return token
+            sys.exit("job pool closed")
 
     def release(self, token):
         os.write(self.write_fd, token)
@@ -211,7 +221,9 @@ def main():
             try:
                 results.put((kind, function(*arguments)))
             except Exception as error:  # reported, never lost
-                results.put(("error", f"{kind} {arguments[0]}: {error!r}"))
+                tag = arguments[0] if kind == "build" else "/".join(
+                    str(arguments[0][k]) for k in ("config", "name", "seed"))
+                results.put(("error", f"{tag}: runner error {error!r}"))
         threading.Thread(target=body, daemon=True).start()
 
     for config in configs:
@@ -222,8 +234,8 @@ def main():
         pending -= 1
         if kind == "error":
             failures += 1
-            print(f"FAIL  {result}", flush=True)
-            lines.append(f"FAIL  {result}")
+            print(f"ERROR {result}", flush=True)
+            lines.append(f"ERROR {result}")
         elif kind == "run":
             report(*result)
         else:

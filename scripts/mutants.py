@@ -184,8 +184,8 @@ def run(args):
             survivors += 0 if killed else 1
             print(f"{row['id']} {status} {row['file']}:{row['line']}  {row['old']}  ->  "
                   f"{row['new']}", flush=True)
-            if args.test and killers:
-                print(f"    killed by {' '.join(killers)}", flush=True)
+            if killers:
+                print(f"    killed by {' '.join(sorted(killers))}", flush=True)
     print(f"{len(rows)} mutants, {survivors} not killed")
     return 1 if survivors else 0
 

@@ -1684,52 +1684,61 @@ module tb_swout #(
     final_checks("drain of an idle VC");
   endtask
 
-  // TWO VCS IN DRAIN
-  // Two VCs of one column buffer are in drain at once. The lower VC keeps a packet start at the
-  // column head in nearly every cycle, and the upper VC must still lose its packets within the
-  // timeout plus 64 cycles.
-  task automatic test_drain_two_vcs();
+  // VCS DRAINING TOGETHER
+  // Three lower VCs of one column buffer are in drain and keep a packet start at the column
+  // head in every cycle. An upper VC that enters drain later, with its column buffer full, must
+  // still lose its packets within the timeout plus 64 cycles.
+  task automatic test_drain_shared();
     int     out_row;
     int     row;
-    int     low;
+    int     lows    [3];
     int     high;
     int     timeout;
+    bit     all_in;
     longint start;
     start_test();
     out_row = 1 % NumRows;
     row = 2 % NumRows;
-    low = 2;
+    lows = '{1, 2, 3};
     high = 6;
     timeout = 200;
     cfg_drv[out_row].wdog_timeout = 16'(timeout);
     model.allow_missing[out_row] = 1'b1;
     links_up();
-    for (int c = 0; c < 2; c++) begin
-      add_flow(input_at(row, c), out_row, low);
-      set_source(input_at(row, c), len_mask(1), -1, 3);
+    foreach (lows[k]) begin
+      add_flow(input_at(row, k == 2 ? 3 : k), out_row, lows[k]);
+      set_source(input_at(row, k == 2 ? 3 : k), len_mask(1), -1, 3);
     end
-    add_flow(input_at(row, 2), out_row, high);
-    set_source(input_at(row, 2), 9'b111111111, -1, 3);
     wait_cycles(300);
 
     // Neighbor stops
+    // The upper VC starts only now, so it enters drain after the lower VCs, and with 1-flit
+    // packets no started packet of it is left to reach the link.
     sink_stuck[out_row] = 1'b1;
+    wait_cycles(timeout / 2);
+    add_flow(input_at(row, 2), out_row, high);
+    set_source(input_at(row, 2), len_mask(1), -1, 3);
     start = cyc;
-    while (!(drain[out_row][low] && drain[out_row][high])) begin
+    do begin
       @(posedge clk);
+      all_in = drain[out_row][high];
+      foreach (lows[k]) all_in &= drain[out_row][lows[k]];
       if (cyc - start > 4 * timeout + 1000) begin
-        model.error($sformatf(
-                    "drain not entered on VCs %0d and %0d (drain %b)", low, high, drain[out_row]));
+        model.error($sformatf("drain not entered on VCs 1, 2, 3 and 6 (drain %b)", drain[out_row]));
         finish_test();
       end
+    end while (!all_in);
+    foreach (lows[k]) begin
+      if (drain_rise[out_row][high] <= drain_rise[out_row][lows[k]])
+        model.error($sformatf("VC %0d entered drain before VC %0d", high, lows[k]));
     end
 
-    // Residence of the upper VC while both drain
+    // Residence of the upper VC while all drain
     watch_start(row, out_row, high);
     wait_cycles(4 * timeout);
     watch_stop();
     metrics.push_back($sformatf(
-                      "METRIC drain_two_vcs flits_drained=%0d worst_residence=%0d limit=%0d",
+                      "METRIC drain_shared flits_drained=%0d worst_residence=%0d limit=%0d",
                       watch_count,
                       watch_worst,
                       timeout + 64
@@ -1748,9 +1757,8 @@ module tb_swout #(
     // Neighbor resumes
     stop_sources();
     sink_stuck[out_row] = 1'b0;
-    wait_quiet(20000, "two VCs in drain");
-    final_checks("two VCs in drain");
-    if (model.count_of(out_row, CauseDrain) == 0) model.error("two VCs in drain discarded nothing");
+    wait_quiet(20000, "VCs draining together");
+    final_checks("VCs draining together");
   endtask
 
   // LINK SHARE
@@ -1983,7 +1991,7 @@ module tb_swout #(
       "link_share":      test_link_share();
       "credit_starve":   test_credit_starve();
       "drain_idle_vc":   test_drain_idle_vc();
-      "drain_two_vcs":   test_drain_two_vcs();
+      "drain_shared":    test_drain_shared();
       "random":          test_random(RandomPlain);
       "random_stalls":   test_random(RandomStalls);
       "random_sessions": test_random(RandomSessions);

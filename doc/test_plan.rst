@@ -37,7 +37,8 @@ test of the list is merged with ``verilator_coverage``.
      - lines of the merged lcov file, per ``rtl/<unit>/``
    * - Branches
      - 90% of the design
-     - ``if``, ``else`` and ``case`` arms of Verilator line coverage
+     - arms of ``if`` and ``case`` statements that Verilator line coverage
+       marks (an ``if`` without ``else`` has only its taken arm)
    * - Cover points
      - every point hit at least once
      - ``v_user`` points of the merged data
@@ -51,10 +52,10 @@ Cover points
 ------------
 
 The cover points sit in bind modules under ``dv/cover``, one per design
-module, so the RTL is unchanged. The round-robin arbiter points are counted
-per arbiter instance (for example ``u_col_buf.u_drain_arb``), since that
-arbiter serves many allocators. All other points count over every instance
-and both builds.
+module, so the RTL is unchanged. A point counts over every instance of its
+module and both builds. The round-robin arbiter serves many allocators, so its
+points only show that contention occurs somewhere, and each allocator that
+needs its own case has a point in its own module.
 
 Corner cases of the requirements:
 

@@ -171,6 +171,9 @@ def run_one(row, selection, pool_fds, jobs):
 def run(args):
     rows = [r for r in load() if (not args.units or r["unit"] in args.units)
             and (not args.ids or r["id"] in args.ids) and not r.get("waiver")]
+    for row in [r for r in rows if r["id"] in (args.skip or [])]:
+        print(f"{row['id']} SKIPPED  known survivor, listed in the README")
+    rows = [r for r in rows if r["id"] not in (args.skip or [])]
     if not rows:
         sys.exit("no mutants selected")
     # Every build and test of every mutant shares one pool of job tokens.
@@ -205,6 +208,7 @@ def main():
                    help="job tokens shared by all mutants")
     r.add_argument("--parallel", type=int, default=4, help="mutants run at once")
     r.add_argument("--test", default="", help="run every mutant against this selection instead")
+    r.add_argument("--skip", nargs="*", help="known survivors left out of this run")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

@@ -99,7 +99,9 @@ defined in ``okr_pkg``.
      - logic
      - Level interrupt
 
-All outputs are driven from registers.
+All outputs are driven from registers, except that ``tx_flit_o.valid`` is
+also gated by ``link_up_i`` in the same cycle, so that no flit leaves while
+the link is down.
 
 Packets
 -------
@@ -207,9 +209,13 @@ reserve and shared sizes are per-port registers with reset values 9 and 184.
 A session starts when ``link_up_i`` is seen high while ``ready_o`` is high, and
 ends when ``link_up_i`` falls or port reset is set. The link layer must bring
 a link up only while both ends are ready, and take it down when either end
-drops ready. ``ready_o`` is high when the router is out of reset, the port is
+drops ready. ``ready_o`` rises when the router is out of reset, the port is
 not in port reset, its input buffer holds nothing of the previous session,
-and no tx discard is in the middle of a packet.
+and no packet that the tx began to discard in port reset is still in the
+middle. Once high, it stays high until port reset is set or a session that
+has started ends. A watchdog drain that starts while the link is down does not
+take it away. At the end of a session ``ready_o`` falls two cycles after
+``link_up_i`` and stays low for at least one cycle, even with an empty buffer.
 
 Within a session the credits are exact:
 
@@ -223,15 +229,77 @@ Within a session the credits are exact:
 At the end of a session the rx drops its pending credits, discards every open
 packet (one link-down count each) and lets released packets drain through the
 router without credit. ``ready_o`` rises again when the buffer is empty. Flits
-received outside a session are ignored. At link-down the tx discards the rest
-of a packet in progress, counts it, and sends nothing until the next link-up.
-At link-up the tx credit state returns to its reset values. The flit driven
-on ``tx_flit_o`` in the cycle ``link_up_i`` falls is lost by the link layer
-and still counted as sent, because the tx pins are registered.
+received outside a session are ignored.
 
-A credit return from the downstream beyond what is outstanding on that VC is
-clipped and counted as excess credit. This includes a return on a VC with
-nothing outstanding.
+A released packet of the port's own input can wait in a row buffer VC behind
+packets for the port's own output, which cannot move while its link is down.
+``ready_o`` then rises only after the stuck-output watchdog has drained that
+output, which takes up to ``WDOG_TIMEOUT`` plus the drain of the waiting
+packets. With ``WDOG_TIMEOUT`` at 0 nothing drains the output, so the port
+stays not ready. Software recovers such a port by setting port reset, which
+discards the packets waiting for its output, and clearing it again. We keep
+this rather than discard at every link-down, because a short outage of a
+link must not cost the packets that wait for it.
+
+Transmit
+--------
+
+An output starts a packet on an output VC only when the downstream has credits
+for its whole length. The VC then belongs to that packet until its tail, so
+packets never interleave within an output VC. Flits of different VCs
+interleave on the link, one flit per cycle. The dragonfly build serves the VCs
+with a flit ready round robin. The Clos build uses deficit round robin in flits
+over the four traffic classes, with the quantum of class t from byte t of
+``CLOS_WEIGHTS`` (zero counts as one). A class that runs dry gives up the rest
+of its quantum, and the two VCs of a class take turns.
+
+The tx keeps an outstanding count per VC, which rises by the packet length at
+the start and falls by each credit return. A VC uses its own reserve
+(``DS_CREDITS`` bits 7:0) first, and the shared pool (bits 24:16) is used by
+the sum over VCs of the outstanding count above the reserve. ``DS_CREDITS``
+must not change during a session. At most one packet starts per cycle, round
+robin among the VCs that may start. The shared pool has one waiter at a time:
+
+* A VC whose next packet does not fit its unused reserve plus the free shared
+  credits becomes the waiter, round robin when several do not fit.
+* While a waiter exists, every other VC starts only packets that fit its own
+  unused reserve, so that returned shared credits collect for the waiter.
+* The waiter is released when its packet starts or when the VC stops asking
+  for a start, for example in drain or outside a session.
+
+A credit return beyond what is outstanding on that VC is clipped and counted
+as excess credit. This includes a return on a VC with nothing outstanding. Its
+error record has the outstanding count before the return in detail bits 15:8
+(255 if higher), the VC in bits 6:4 and the returned count in bits 3:0. A
+return with a count of zero, and every return outside a session, is ignored.
+
+``tx_flit_o.valid`` is low in every cycle in which ``link_up_i`` is low. At
+link-down a packet with at least one flit sent has the rest discarded and is
+counted once as tx link down. A packet that had started but sent nothing is
+not lost. It starts again in the next session against the new credits for its
+whole length, before any other packet starts. Such a packet and the packets
+that had not started wait for the link, and the watchdog drains them if the
+link stays down. At link-up the tx credit state returns to its reset values.
+``TX_FLITS`` and ``TX_PKTS`` count what actually left at the pins.
+
+Stuck-output watchdog
+---------------------
+
+Each output VC has a progress timer. It runs while the VC has credits
+outstanding or a packet waiting for it, including while the link is down. It
+restarts on every credit return on that VC, and on a return on any VC of the
+port while the VC has nothing outstanding, because such a VC waits only for
+the shared pool. After ``WDOG_TIMEOUT`` cycles without progress the VC enters
+drain, shown in ``STATUS`` bits 15:8. While a VC drains:
+
+* A packet that had started is still sent, because its credits are taken.
+* Every packet of that VC that had not started is discarded whole and counted
+  once as drain.
+* No packet starts on that VC.
+
+Drain ends on progress as defined above, on a write of one to its bit of
+``DRAIN_CLEAR``, at link-up and at port reset. A packet discard that is under
+way finishes at its tail.
 
 Faults at ingress
 -----------------
@@ -294,6 +362,10 @@ A first flit on a VC that is discarding the rest of a bad packet ends the
 discard and starts a new packet, which gets every check. After an open-packet
 timeout the VC discards until the next first flit, without further counts.
 
+Packets are delivered in order per input, input VC, output and output VC.
+Packets from one input on different input VCs may leave in the order their
+tails arrived.
+
 Other counted events:
 
 .. list-table::
@@ -330,6 +402,37 @@ Other counted events:
        released packet waiting in a queue, so an output that is merely
        stalled is not a leak. One count per idle period
 
+Error log
+---------
+
+Software learns where faults happen from the error log, a FIFO of 16 records
+read through ``LOG_DATA``. Each record carries the port, the cause and a
+detail field. A record is written for:
+
+* every count of causes 1 to 14 and 18 to 20, with the cause of the count;
+* every lookup that reads a table entry with a double-bit error, with cause
+  11 and the table and index as detail. Its packet, if it reached its tail
+  intact, is counted once as cause 11 and writes a second record.
+
+Causes 15 to 17 are counted but write no record. We call the records written
+this way logged events.
+
+A record travels from its unit through a one-record slot in its port's tile
+to the log, which takes one record per cycle from the ports, round robin. A
+record that finds no room at any step is dropped and counted in
+``LOG_LOST``. The rule that verification can check is:
+
+* records read from ``LOG_DATA``, plus ``LOG_COUNT``, plus ``LOG_LOST``,
+  equal the logged events since reset.
+
+It holds once ``NumPorts + 16`` cycles have passed without a logged event,
+because a record can be on its way that long. ``LOG_LOST`` saturates at
+0xFFFFFFFF and then stays there until it is written, so the rule stops
+holding once it saturates. A write clears ``LOG_LOST``, and records lost in
+the cycle of the write are counted after it. Software that wants the rule to
+hold after a clear writes ``LOG_LOST`` only while nothing is being logged.
+Bit 31 of ``IRQ_STATUS`` is set in every cycle in which a record is lost.
+
 Reset
 -----
 
@@ -343,7 +446,8 @@ comes up before software has written and committed the route tables and
 cleared the bit. Port reset on one port does not disturb the others. While it
 is set, ``ready_o`` is low, rx flits are dropped without credit and the tx
 discards whole packets that reach it. After it is cleared, ``ready_o`` rises
-once the input buffer is empty and no tx discard is in the middle of a packet.
+once the input buffer is empty and no packet that the tx began to discard in
+port reset is still in the middle.
 
 Registers
 ---------
@@ -358,7 +462,10 @@ written for:
   ``NumPorts`` and a table index beyond the table;
 * a write to a read-only register;
 * a write with ``pprot_i[0]`` clear (unprivileged);
-* a read with ``pstrb_i`` not zero.
+* a read with ``pstrb_i`` not zero;
+* a per-port or table access that no tile answers within 64 cycles. This
+  only happens when a tile has failed, and such a write may still have taken
+  effect.
 
 Read-write registers honour ``pstrb_i``. Counters are 32 bits, saturate at the
 maximum and clear on any write. Reset values not listed are zero.
@@ -446,13 +553,14 @@ Global registers
      - ``LOG_LOST``
      - RW
      - 0
-     - Records lost. Any write clears it
+     - Records lost on their way to the log, saturating. Any write clears it
    * - 0x100 + 4k
      - ``ROLES0`` to ``3``
      - RW
      - 0
      - Port p's role at ``ROLES[p / 16]`` bits [2 (p % 16) + 1 : 2 (p % 16)]:
-       0 terminal or down, 1 local, 2 global, 3 up
+       0 terminal or down, 1 local, 2 global, 3 up. The bits of ports at or
+       above ``NumPorts`` read as zero
 
 Per-port registers
 ~~~~~~~~~~~~~~~~~~
@@ -516,7 +624,8 @@ Port p's registers start at 0x10000 + 0x100 p.
      - ``TX_CREDIT_STATUS``
      - RO
      - 0
-     - [8:0] downstream credits in use, [16] tx busy
+     - [8:0] downstream credits in use, [16] tx busy (the column buffers hold
+       flits, or a discard begun in port reset is under way)
    * - 0x40 + 4n
      - ``COUNT_CAUSE[n]``
      - RO, write clears
@@ -582,6 +691,8 @@ Requests that meet
 * ``IRQ_STATUS`` set and W1C clear of the same bit in the same cycle. The set
   wins.
 * ``LOG_DATA`` pop and a new record in the same cycle. Both happen.
+* ``LOG_LOST`` write and a lost record in the same cycle. The record is
+  counted after the clear.
 * Port reset written while packets are in flight. The rx drops from the next
   cycle. A packet that the tx has started continues to its tail as a discard,
   and every later packet is discarded whole.

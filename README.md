@@ -63,7 +63,7 @@ switch and CSR):
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` on the radix-64 tile and the radix-4 router, and slang on the radix-64 router, in both builds. Waivers are in `lint/verilator.vlt`, each with its reason |
-| `make test` | Builds one testbench binary per configuration and runs `dv/tests.list`: the router tests at radix 4 and 16 and the unit testbenches of the input buffer with the ingress checker, the route unit, and the switch with the output port |
+| `make test` | Builds one testbench binary per configuration and runs `dv/tests.list`: the router tests at radix 4 and 16 and the unit testbenches of the input buffer with the ingress checker, the route unit, and the switch with the output port, and the register header check, which reads and writes every register of `sw/okr_regs.h` at the header's address |
 | `make elab` | Yosys reads the radix-64 tile, the radix-64 top with the tile as a black box, and the whole radix-4 router, and fails on latches, combinational loops, undriven or multiply driven nets and initial values |
 
 Other targets, outside CI:
@@ -143,11 +143,9 @@ Other known issues:
   written yet.
 - After a link-down, a port's `ready_o` can wait for the watchdog to drain
   packets of its own input that are queued in a row buffer VC behind packets
-  for the down output. With `WDOG_TIMEOUT` at 0 such a port would not become
-  ready again.
-- The APB tree has no time-out, so an access that no tile answers would hang.
-- The ingress keeps four error records waiting for the log slot, and under a
-  burst of faults it drops further records silently. The counters stay exact.
+  for the down output. With `WDOG_TIMEOUT` at 0 such a port stays not ready
+  until software sets and clears its port reset, as the interface notes
+  (Credits and link sessions) specify. No test covers that recovery yet.
 - Verilator `-Wall` runs on the radix-64 tile and the radix-4 router rather
   than on the flat radix-64 router, which takes over 8 minutes and 6 GB.
 - Not built or run yet: SymbiYosys proofs, coverage, `make pnr`, gate-level

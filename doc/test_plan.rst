@@ -107,7 +107,8 @@ Input buffer accounting (``okr_rx_acct_cover``):
 * ``vc_refused_c``, a VC with no slot left.
 
 Output VC states (``okr_out_vc_cover``). The head of an output VC is idle,
-owned (claimed, no credits), started (credits taken, nothing sent), sending,
+owned (claimed, no credits), started (credits taken, nothing issued),
+sending (a flit issued to the tx queue),
 or discarding. Link-down and port reset are covered in each state, as
 ``link_down_<state>_c`` and ``port_reset_<state>_c``, and link-down also with
 a second packet claimed behind the head (``link_down_next_c``). Drain is

@@ -53,7 +53,7 @@ bind okr_out_vc_alloc okr_out_vc_cover #(
     .rst_ni      (rst_ni),
     .head_valid  (head_q.valid),
     .head_started(head_q.started),
-    .head_sent   (head_q.sent),
+    .head_issued (head_q.issued),
     .head_disc   (head_q.disc),
     .next_valid  (next_q.valid),
     .link_fall_i (link_fall_i),

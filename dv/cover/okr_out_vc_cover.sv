@@ -6,7 +6,7 @@ module okr_out_vc_cover #(
     input logic               rst_ni,
     input logic               head_valid,
     input logic               head_started,
-    input logic               head_sent,
+    input logic               head_issued,
     input logic               head_disc,
     input logic               next_valid,
     input logic               link_fall_i,
@@ -25,8 +25,8 @@ module okr_out_vc_cover #(
 
   assign idle       = !head_valid;
   assign owned      = head_valid && !head_started && !head_disc;
-  assign started    = head_valid && head_started && !head_sent && !head_disc;
-  assign sending    = head_valid && head_started && head_sent && !head_disc;
+  assign started    = head_valid && head_started && !head_issued && !head_disc;
+  assign sending    = head_valid && head_started && head_issued && !head_disc;
   assign discarding = head_valid && head_disc;
 
   // LINK-DOWN BY VC STATE

@@ -8,15 +8,13 @@ JOBS       ?= $(shell nproc)
 ONLY       ?=
 SEEDS      ?=
 
-.PHONY: ci lint test accept elab coverage mutants synth clean
+.PHONY: ci lint test accept elab formal coverage mutants synth clean
 
-# Coverage runs in CI, and while a target is missed (see the README) it reports without failing.
-# M24 survives every test so far and is left out of CI until it is killed or waived.
-CI_COVERAGE_STRICT ?= 0
-CI_MUTANT_SKIP     ?= M24
+# M24 survives every test so far and is left out of CI until it is killed or waived. Coverage
+# is not in CI yet (see the README).
+CI_MUTANT_SKIP ?= M24
 
 ci: lint test elab
-	$(MAKE) coverage COVERAGE_STRICT=$(CI_COVERAGE_STRICT)
 	$(MAKE) mutants MUTANT_SKIP="$(CI_MUTANT_SKIP)"
 
 # LINT
@@ -35,22 +33,20 @@ lint:
 	done
 
 # TEST
-# The test binaries carry line coverage and the cover points, so make coverage reads the data
-# of these very runs.
-TEST_OUT ?= build/test
-
 test:
-	python3 scripts/run_tests.py --out $(TEST_OUT) --jobs $(JOBS) --coverage \
-	  $(if $(ONLY),--only '$(ONLY)') $(if $(SEEDS),--seeds $(SEEDS))
+	python3 scripts/run_tests.py --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)') \
+	  $(if $(SEEDS),--seeds $(SEEDS))
 
 # COVERAGE
-# Merges the coverage data of the last make test and checks it against the targets. It runs
-# make test first when no data is there.
+# Runs the test list with line coverage and the cover points built in, then merges the data and
+# checks it against the targets. A test failure still gives the report, and fails the target.
 COVERAGE_STRICT ?= 1
 
 coverage:
-	@ls $(TEST_OUT)/*/cov_*.dat > /dev/null 2>&1 || $(MAKE) test
-	python3 scripts/coverage.py --out $(TEST_OUT) $(if $(filter 0,$(COVERAGE_STRICT)),--report-only)
+	@python3 scripts/run_tests.py --out build/coverage --jobs $(JOBS) --coverage \
+	  $(if $(ONLY),--only '$(ONLY)'); status=$$?; \
+	python3 scripts/coverage.py --out build/coverage \
+	  $(if $(filter 0,$(COVERAGE_STRICT)),--report-only) && exit $$status
 
 # ACCEPT
 # The acceptance runs at radix 64. Each build takes a long time, so it runs outside CI.
@@ -70,6 +66,13 @@ elab:
 
 clean:
 	rm -rf build
+
+# FORMAL
+# SymbiYosys tasks at radix 4, one line each. An undecided or timed-out proof fails the target.
+FORMAL_OUT     ?= build/formal
+FORMAL_TIMEOUT ?= 600
+formal:
+	formal/run.sh $(FORMAL_OUT) $(FORMAL_TIMEOUT)
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy and run against its test.

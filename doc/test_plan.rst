@@ -10,7 +10,7 @@ subswitches with their output ports. Each test is one line of the test list
 (``dv/tests.list``), named by configuration, test and seed, and every test
 reports exactly one result line.
 
-Sign-off rests on three measures, all run in CI:
+Sign-off rests on three measures:
 
 * ``make test`` passes, with failing tests only where they are marked
   ``xfail`` and listed as known issues in the README.
@@ -21,8 +21,8 @@ Sign-off rests on three measures, all run in CI:
 Coverage
 --------
 
-The coverage build is the test build with Verilator line coverage and cover
-properties enabled. Coverage is collected over the RTL only, because the
+``make coverage`` runs the test list with Verilator line coverage and the cover
+properties built in. Coverage is collected over the RTL only, because the
 testbench files are switched off in ``dv/cover/cover.vlt``. The data of every
 test of the list is merged with ``verilator_coverage``.
 

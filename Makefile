@@ -14,7 +14,7 @@ SEEDS      ?=
 # is not in CI yet (see the README).
 CI_MUTANT_SKIP ?= M24
 
-ci: lint test elab
+ci: lint test elab formal
 	$(MAKE) mutants MUTANT_SKIP="$(CI_MUTANT_SKIP)"
 
 # LINT

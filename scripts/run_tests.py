@@ -7,6 +7,8 @@ import re
 import subprocess
 import sys
 
+import tile_lib
+
 # Configuration: testbench top, its file list, build variant, rows, columns.
 CONFIGS = {
     "df2x2": ("tb_router", "dv/dv.f", 0, 2, 2),
@@ -22,6 +24,12 @@ CONFIGS = {
     "swout_df": ("tb_swout", "dv/unit/swout/swout.f", 0, 4, 4),
     "swout_clos": ("tb_swout", "dv/unit/swout/swout.f", 1, 4, 4),
 }
+
+# At radix 64 the tile is compiled once, as a library shared by its 64 instances.
+TILE_LIB_CONFIGS = {"df8x8", "clos8x8"}
+
+FLAGS = ["--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+         "--x-initial", "unique"]
 
 
 def read_list(path, only, seeds):
@@ -53,12 +61,7 @@ def read_list(path, only, seeds):
 def build(config, out, threads):
     top, filelist, variant, rows, cols = CONFIGS[config]
     obj = os.path.join(out, config)
-    cmd = ["verilator", "--main", "--exe", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
-           "--Mdir", obj, "-o", "tb", "--top-module", top,
-           f"-GBuild={variant}", f"-GNumRows={rows}", f"-GNumCols={cols}",
-           "-f", "rtl/okr_common.f", "-f", "rtl/okr_router.f", "-f", filelist,
-           "lint/verilator.vlt"]
+    rtl = ["-f", "rtl/okr_common.f", "-f", "rtl/okr_router.f"]
     os.makedirs(obj, exist_ok=True)
     # The testbench's test tasks are inlined into one very large coroutine in the root class,
     # which takes minutes to compile optimized. It is compiled without optimization, and the
@@ -68,6 +71,14 @@ def build(config, out, threads):
                      f"V{top}___024root__%.o: OPT_FAST := -O0\n"
                      f"V{top}___024root__%.o: VK_PCH_I_FAST := -include V{top}__pch.h\n")
     with open(os.path.join(obj, "build.log"), "w") as log:
+        if config in TILE_LIB_CONFIGS:
+            rtl = tile_lib.build(obj, FLAGS, variant, rows, cols, threads, log)
+            if rtl is None:
+                return config, False
+        cmd = (["verilator", "--main", "--exe", "--timing"] + FLAGS +
+               ["--Mdir", obj, "-o", "tb", "--top-module", top,
+                f"-GBuild={variant}", f"-GNumRows={rows}", f"-GNumCols={cols}"] +
+               rtl + ["-f", filelist, "lint/verilator.vlt"])
         result = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT)
         if result.returncode == 0:
             result = subprocess.run(["make", "-C", obj, "-f", f"V{top}.mk", "-f", "opt.mk",

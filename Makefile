@@ -37,9 +37,9 @@ test:
 	  $(if $(SEEDS),--seeds $(SEEDS))
 
 # ACCEPT
-# The acceptance runs at radix 64. Each build takes a long time, so it runs outside CI.
+# The acceptance runs at radix 64, outside CI. Each run must end within an hour.
 accept:
-	python3 scripts/run_tests.py --list dv/accept.list --out build/accept --jobs $(JOBS) --timeout 7200 \
+	python3 scripts/run_tests.py --list dv/accept.list --out build/accept --jobs $(JOBS) --timeout 3600 \
 	  $(if $(ONLY),--only '$(ONLY)')
 
 # ELAB

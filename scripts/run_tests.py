@@ -11,6 +11,8 @@ import sys
 import threading
 import time
 
+import tile_lib
+
 # Configuration: testbench top, its file list, build variant, rows, columns.
 CONFIGS = {
     "df2x2": ("tb_router", "dv/dv.f", 0, 2, 2),
@@ -28,6 +30,12 @@ CONFIGS = {
     "regs_df": ("tb_regs", "dv/unit/regs/regs.f", 0, 2, 2),
     "regs_clos": ("tb_regs", "dv/unit/regs/regs.f", 1, 4, 4),
 }
+
+# At radix 64 the tile is compiled once, as a library shared by its 64 instances.
+TILE_LIB_CONFIGS = {"df8x8", "clos8x8"}
+
+FLAGS = ["--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+         "--x-initial", "unique"]
 
 
 def read_list(path, only, seeds):
@@ -106,14 +114,7 @@ def timed(cmd, **kwargs):
 def build(config, out, pool, coverage):
     top, filelist, variant, rows, cols = CONFIGS[config]
     obj = os.path.join(out, config)
-    cmd = ["verilator", "--main", "--exe", "--timing", "--assert", "-O2", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
-           "--Mdir", obj, "-o", "tb", "--top-module", top,
-           f"-GBuild={variant}", f"-GNumRows={rows}", f"-GNumCols={cols}",
-           "-f", "rtl/okr_common.f", "-f", "rtl/okr_router.f", "-f", filelist,
-           "lint/verilator.vlt"]
-    if coverage:
-        cmd += ["--coverage-line", "--coverage-user", "-f", "dv/cover/cover.f", "dv/cover/cover.vlt"]
+    rtl = ["-f", "rtl/okr_common.f", "-f", "rtl/okr_router.f"]
     os.makedirs(obj, exist_ok=True)
     # The testbench's test tasks are inlined into one very large coroutine in the root class,
     # which takes minutes to compile optimized. It is compiled without optimization, and the
@@ -124,16 +125,30 @@ def build(config, out, pool, coverage):
                      f"V{top}___024root__%.o: VK_PCH_I_FAST := -include V{top}__pch.h\n")
     # Verilator runs on one token of the pool, and make then shares the pool through the
     # jobserver, its first job on that same token.
+    make_kwargs = {"env": pool.make_env(), "pass_fds": (pool.read_fd, pool.write_fd)}
     token = pool.acquire()
     try:
         start = time.monotonic()
         with open(os.path.join(obj, "build.log"), "w") as log:
-            code, cpu = timed(cmd, stdout=log, stderr=subprocess.STDOUT)
-            verilate = cpu
+            verilate = 0.0
+            cpu = 0.0
+            code = 0
+            if config in TILE_LIB_CONFIGS:
+                rtl = tile_lib.build(obj, FLAGS, variant, rows, cols, make_kwargs, log)
+                code = 0 if rtl is not None else 1
+            if code == 0:
+                cmd = (["verilator", "--main", "--exe", "--timing"] + FLAGS +
+                       ["--Mdir", obj, "-o", "tb", "--top-module", top,
+                        f"-GBuild={variant}", f"-GNumRows={rows}", f"-GNumCols={cols}"] +
+                       rtl + ["-f", filelist, "lint/verilator.vlt"])
+                if coverage:
+                    cmd += ["--coverage-line", "--coverage-user", "-f", "dv/cover/cover.f",
+                            "dv/cover/cover.vlt"]
+                code, cpu = timed(cmd, stdout=log, stderr=subprocess.STDOUT)
+                verilate = cpu
             if code == 0:
                 code, cpu = timed(["make", "-C", obj, "-f", f"V{top}.mk", "-f", "opt.mk"],
-                                  stdout=log, stderr=subprocess.STDOUT, env=pool.make_env(),
-                                  pass_fds=(pool.read_fd, pool.write_fd))
+                                  stdout=log, stderr=subprocess.STDOUT, **make_kwargs)
     finally:
         pool.release(token)
     return config, code == 0, verilate, verilate + cpu, time.monotonic() - start

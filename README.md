@@ -32,52 +32,63 @@ Two builds ship from one parameter: dragonfly and folded Clos.
   per VC, per-bank free lists, an ownership bitmap with double-allocation,
   double-free and leak detection, and 64 queues per (output VC, output column).
 - Route unit per port with group, switch and terminal tables, SECDED, a
-  shadow-bank commit, minimal routing, VC assignment that keeps the dragonfly
-  VC order acyclic, and a fixed hashed path for ordered packets.
+  shadow-bank commit, minimal and non-minimal (Valiant) candidates, VC
+  assignment that keeps the dragonfly VC order acyclic, and a fixed hashed
+  path for ordered packets.
 - Row buffers and subswitch with per-VC credits, column locks with handover
   at the tail, and separable allocation with age priority.
 - Column buffers and output port with output VC allocation against
-  downstream credits, credit-overflow detection and link arbitration.
+  downstream credits, one shared-pool waiter at a time, credit-overflow
+  detection, link arbitration and a stuck-output watchdog that drains whole
+  packets.
 - Link sessions: `ready_o` per port, tx credits reloaded at link-up, rx
-  credits dropped at link-down, so a link outage never leaks credits.
-- APB4 register block with per-port counters, an error log and a level
-  interrupt. The C register header is `sw/okr_regs.h`.
+  credits dropped at link-down, and a small tx queue that restarts a packet
+  that sent nothing before the link fell, so a link outage never leaks
+  credits.
+- APB4 register block with per-port counters, an error log whose lost count
+  covers every dropped record, a time-out for accesses no tile answers, and a
+  level interrupt. The C register header is `sw/okr_regs.h`.
 
 ## Layout of the repository
 
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | RTL, one module per file, with `.f` file lists (`rtl/okr_common.f` then `rtl/okr_router.f`) |
-| `dv/` | Testbench, transaction-level model, BFMs, test list, mutant table |
-| `doc/` | Interface, microarchitecture and design review notes |
-| `syn/` | Synthesis and timing configuration and constraints |
+| `dv/` | Testbenches, transaction-level models, BFMs, test lists, cover bind modules, mutant table |
+| `formal/` | SymbiYosys proofs, one harness per property group |
+| `doc/` | Interface, microarchitecture, design review and test plan |
+| `syn/` | Synthesis, layout and timing configuration and constraints |
 | `sw/` | Register header |
-| `scripts/` | Test runner, elaboration check, mutant tool |
+| `scripts/` | Test runner, coverage report, elaboration check, mutant tool |
 
 ## Use
 
-The test command is `make ci`. It runs the three targets below, then the
-mutants of the units whose share has joined CI (ingress, input buffer, route,
-switch and CSR):
+The test command is `make ci`. It runs the targets below, in this order:
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` on the radix-64 tile and the radix-4 router, and slang on the radix-64 router, in both builds. Waivers are in `lint/verilator.vlt`, each with its reason |
-| `make test` | Builds one testbench binary per configuration and runs `dv/tests.list`: the router tests at radix 4 and 16 and the unit testbenches of the input buffer with the ingress checker, the route unit, and the switch with the output port, and the register header check, which reads and writes every register of `sw/okr_regs.h` at the header's address |
+| `make test` | Builds one testbench binary per configuration and runs `dv/tests.list`: the router tests at radix 4 and 16, the unit testbenches of the input buffer with the ingress checker, the route unit, and the switch with the output port, and the register header check, which reads and writes every register of `sw/okr_regs.h` at the header's address. Builds and tests share one job pool |
 | `make elab` | Yosys reads the radix-64 tile, the radix-64 top with the tile as a black box, and the whole radix-4 router, and fails on latches, combinational loops, undriven or multiply driven nets and initial values |
+| `make formal` | Runs every SymbiYosys task of `formal/` side by side and prints one line each. An undecided or timed-out task fails |
+| `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the committed tree and runs its test. In CI every row runs except M24, see the known issues |
 
 Other targets, outside CI:
 
 | Target | What it does |
 | --- | --- |
-| `make accept` | The radix-64 runs in `dv/accept.list` |
-| `make synth` | Radix-64 synthesis on ASAP7 in the OpenROAD flow (one tile, and the glue with every tile a black box), timed in OpenSTA at 400 MHz at the slow corner. The tile is timed from its netlist, and the router with 64 instances of the tile's timing model, because 64 tile netlists would need about 64 GB in OpenSTA. Needs `FLOW_HOME` |
-| `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the committed tree and runs its test |
+| `make coverage` | Runs the test list with line coverage and the cover points of `dv/cover/`, merges the data and reports lines, branches and cover points per unit (`doc/test_plan.rst`) |
+| `make accept` | The radix-64 runs of `dv/accept.list`. The tile is verilated once as a library that serves all 64 instances |
+| `make synth` | Radix-64 synthesis on ASAP7 in the OpenROAD flow (one tile, and the glue with every tile a black box), timed in OpenSTA at 400 MHz at the slow corner. The router is timed with 64 instances of the tile's timing model. Needs `FLOW_HOME` |
+| `make pnr` | Layout of the unit blocks of the radix-16 tile on ASAP7 from one `syn/pnr.mk` and one SDC, at both corners, with a report of cells, area, slack, DRC and unrouted nets per block. Needs `FLOW_HOME` |
+| `make gls_reset`, `make gls_test` | The synthesized radix-4 router started from X in Icarus, and one test with traffic on the netlist |
 
 `ONLY=<regex>` selects tests by `config/test/seed`, for example
-`make test ONLY='^df2x2/random'`. Tools: Verilator 5, slang, Yosys with
-`read_slang`, Python 3, and for `make synth` the OpenROAD flow with ASAP7.
-`.ci/run` installs what is missing and runs `make ci`.
+`make test ONLY='^df2x2/random'`, and `SEEDS=1-50` replaces the listed seeds
+of the selected tests for a seed sweep. Tools: Verilator 5, slang, Yosys
+with `read_slang`, SymbiYosys with Bitwuzla, ccache, Python 3, and for
+`make synth` and `make pnr` the OpenROAD flow with ASAP7. `.ci/run` installs
+what is missing and runs `make ci`.
 
 ## Measured results
 
@@ -86,76 +97,110 @@ requirements' figures.
 
 | Figure | Target | Measured | Where |
 | --- | --- | --- | --- |
-| Zero-load latency, header in to header out, 1 / 5 / 9 flits | at most 24 cycles | 17 / 17 / 20 cycles at radix 4 and 16, both builds | `make test` (`latency`) |
-| Accepted throughput, uniform random, 1/5/9 mix, full load | at least 80% of port rate | 93.2% dragonfly, 96.9% Clos at radix 16 (5,000 cycles after 1,000 of warm-up) | `make test` (`throughput`) |
-| The same with all traffic on one VC | reported | 88.6% at radix 16, both builds | `make test` (`throughput_1vc`) |
-| Stuck output, first discard after the last credit | timeout + 64 = 320 cycles | 297 cycles at radix 16 (seen by APB polling, about 8 cycles of resolution) | `make test` (`stuck_output`) |
-| Stuck output, worst change of the other outputs' rate | at most 5% | 0.7% at radix 16 | `make test` (`stuck_output`) |
+| Zero-load latency, header in to header out, 1 / 5 / 9 flits | at most 24 cycles | 17 / 17 / 20 cycles at radix 4, 16 and 64, both builds | `make test` and `make accept` (`latency`) |
+| Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 95.0% dragonfly, 98.1% Clos | `make accept` (`throughput`) |
+| The same with all traffic on one VC | reported | 91.3% dragonfly at radix 64 (Clos not finished) | `make accept` (`throughput_1vc`) |
+| Stuck output, first discard after the last credit | timeout + 64 = 320 cycles | 263 and 269 cycles at radix 4, 292 at radix 16, seen at `irq_o` | `make test` (`stuck_output`) |
+| The same with the link held down, and with the neighbor resuming in mid-drain | 320 cycles | 263 to 271 cycles at radix 4 | `make test` (`stuck_link_down`, `stuck_resume`) |
+| Stuck output, worst change of the other outputs' rate over 10,000 cycles | at most 5% | 0.8% or less at radix 4 and 16, 0.7% at radix 64 | `make test`, `make accept` (`stuck_output`) |
+| Route around congestion, traffic for the slow group with adaptivity on against off | at least 2 times | 5.0 times at radix 4, 28 times at radix 16 (dragonfly) | `make test` (`adaptive_detour`) |
+| Clos up-port load at full load, worst 1,000-cycle slice against the fair share | within the testbench's 40% | 4% at radix 4, 5% at radix 16 | `make test` (`up_balance`) |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
-| Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty yet | `make synth` |
-| Deliberate test bugs caught | every mutant not waived | 28 of 30 drawn are killed, M24 survives, M16 is waived | `make mutants` |
+| Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
+| Formal proofs, radix 4 | every task proved | 14 properties proved by k-induction and 2 cover checks reached, see below | `make formal` |
+| Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
+| Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Other blocks not laid out yet | `make pnr` |
 | Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` |
+| Tile size at radix 16 | none set | 209,000 cells and 62 RAM macros (input buffer 58,500, switch 55,400, route 39,900, ingress 23,700, output 23,000, port CSR 7,200) | `make pnr` (synthesis step) |
 
-The radix-64 acceptance runs (`make accept`) have not completed yet, so the
-throughput at radix 64 over 20,000 cycles is not measured.
+The formal tasks run at radix 4 with these depths and reductions:
+
+| Task | Property | Induction depth |
+| --- | --- | --- |
+| `free_list:ownership` | the free list never hands out an owned slot, and free plus owned slots are constant (8 slots) | 3 |
+| `tx_credit:pool` (3 pool sizes) | outstanding credits beyond the reserve never exceed the shared pool | 8 |
+| `tx_credit:conservation` (3 pool sizes) | outstanding equals reserved but unsent plus sent minus returned, across link-down and link-up | 8 |
+| `rx_credit:conservation` | per VC, received minus credited equals held plus pending plus credits on the wire, across sessions | 8 |
+| `rx_credit:pool` | no overrun from an upstream that keeps the same accounting, shared pool within 184 (traffic on 4 VCs) | 8 |
+| `sw_alloc:locks` | no interleaving within a column VC, column credits within depth | 4 |
+| `sw_alloc:bound` | a request that stays eligible is granted within 62 cycles | 32 |
+| `rr_arb:start_bound` | a held start request of the output is granted within 8 cycles | 10 |
+| `row_buf:in_order`, `col_buf:in_order` | every flit is read once, in order per VC | 3 |
+
+The radix-64 build of `make accept` takes about 19 minutes per build on a
+loaded machine (tile library 11 minutes, top 8 minutes), with about 1.2 GB
+resident at the sampled peak, and simulates 134 to 163 cycles per CPU second on one core.
 
 ## Known issues
 
 Failing tests, kept in `dv/tests.list` with the `xfail` mark so that CI
 reports them without failing:
 
-- `swout_df` and `swout_clos` `tx_link_down` and `random_sessions`: the tx
-  sends a flit in the first cycle that `link_up_i` is low, because its gate
-  uses the registered link state, and the next packet of that VC can then
-  be lost without a count.
-- `swout_df` and `swout_clos` `credit_starve`, and `swout_clos` `random` seed
-  2: 1-flit packets on other VCs take every shared credit as it returns, so
-  a 9-flit packet never starts and the watchdog drains a healthy port.
-- `swout_df` and `swout_clos` `drain_idle_vc`, and `swout_clos`
-  `random_stalls`: a VC that entered drain with nothing outstanding never
-  gets a credit back, so its drain never ends without software.
+- `clos2x2` `bad_neighbor` seed 1 (use case 2): 541 good packets are drained
+  at ports whose link went down. A port's own released packets can wait in
+  row buffer VCs behind packets for its own output, which cannot move while
+  its link is down, so `ready_o` and the link stay down until the watchdog
+  drains that output (design review R3-7). With `WDOG_TIMEOUT` at 0 such a
+  port stays not ready until software sets and clears its port reset. The
+  fix needs a change of the session rule and is not made. At radix 16 the
+  test (not in the list) lost 452 and 749 good packets on the tree before
+  this session's output and ingress fixes, mostly drains at ports that went
+  down, and has not been rerun since.
+- `df2x2` `hotspot` seeds 21 and 31, found by the seed sweep: one input gets
+  565 flits of the converged output against the test's floor of half its
+  fair share (666), or waits 305 cycles against the test's bound of 288. The
+  specification states no fairness or end-to-end grant bound for
+  convergence, and the cause has not been traced.
 
 Other known issues:
 
 - Mutant M24 (`okr_col_buf`, the drain arbiter's pointer never advances)
-  survives the switch and output tests, which never drain two VCs of one
-  column buffer at once under load. The output unit's mutants stay out of CI
-  until a test for it exists. M16 is waived in the table with its reason.
-- A fix for the three output port cases above exists but has not landed,
-  because with it the router test `clos2x2` `random` seed 3 drains 25 good
-  packets at port 0. That cause was not found in time.
-- `clos2x2` `random` seed 4, which is not in the list, ends without a result
-  line, so it counts as a failure. Its cause has not been looked at.
-
-- The radix-64 acceptance runs of `make accept` have not been completed. A
-  flat Verilator build of the radix-64 testbench needs more memory than the
-  machine had free, and the build with the tile as a hierarchical block was
-  still running at the time of writing.
-- `make synth` met 400 MHz only on its second run. The first run missed by
-  590 ps (dragonfly) and 482 ps (Clos), because the global configuration
-  register drove all 64 tiles from one net into logic before the first
-  register of each tile. The configuration is now registered at the CSR block
-  and again at each tile. The figures are from synthesis without wire delays
-  or clock uncertainty, so layout will take some of the margin.
+  survives every test, including the switch and output test `drain_shared`,
+  which drains several VCs of one column buffer at once. The specification
+  gives no fairness rule among draining VCs beyond the timeout plus 64
+  bound, which the mutant still meets. CI skips it and prints it as a known
+  survivor. M16 is waived in the table with its reason, and M31 was drawn
+  beside it. Rows other than M17, M18 and M31 still name their whole unit
+  testbench rather than one test.
+- `make coverage` misses its targets and is not in CI. On a partial run
+  (2x2 and unit configurations, part of it before the last merges) it
+  measured 98.9% of lines and 91.5% of branches, with the CSR unit at 82.0%
+  of branches, and 16 of 86 cover points missed: two CSR error responses,
+  header faults on a discarding VC, bad VC and overrun on an open VC, three
+  output VC states at link-down and port reset, and three tx queue points.
+- `make formal` proves the input buffer's ownership only for one free list,
+  because the slot count of `okr_inbuf` is a package constant with no small
+  size. The output VC allocator's no-interleaving property is not proved
+  yet. The tx credit proofs fix the pool sizes at three small pairs and the
+  rx pool proof drives 4 of 8 VCs, because the solvers did not finish at the
+  reset values.
+- The router's random tests keep each sink from stalling past the watchdog
+  timeout, so they never drain under random traffic, because the model
+  cannot predict which packets a drain takes. Drains are covered by the
+  directed stuck-output tests and by the switch and output testbench.
+- The switch and output testbench's final check and `TX_CREDIT_STATUS` bit
+  16 see only tx discards begun in port reset, not drain or link-down
+  discards.
+- The specification states a grant bound for the subswitch allocator only
+  as proved by `make formal` at radix 4 (62 cycles). The `hotspot` test
+  checks a testbench bound of its own.
+- The seed sweep (50 seeds of every random router test) ran at radix 4 only,
+  and on the unit testbenches of the input buffer. The radix-16 sweep and
+  the route and switch unit sweeps on the final tree have not been run.
+- Not all of `make accept` has run on the final tree: the use case tests
+  added to `dv/accept.list` (`bad_neighbor`, `stuck_link_down`,
+  `adaptive_detour`, `up_balance`) have no radix-64 figure yet, and the Clos
+  `throughput_1vc` run did not finish.
+- `make pnr` has laid out two of the radix-16 tile's blocks (congestion and
+  port CSR). The port CSR run used 60 ps of credited sending clock tree in
+  its minimum input delays, not the 80 ps now in the SDC. Ingress, route,
+  output, input buffer and switch are not laid out, and the input buffer and
+  switch must be split to stay under 40,000 cells.
+- `make synth` figures are from synthesis without wire delays or clock
+  uncertainty, so layout will take some of the margin.
 - The tile is far larger than the architecture's estimate of about 30,000
-  cells for a radix-16 tile. The switch alone is 121,000 cells at radix 64,
-  mostly sideband and head registers of the row buffers. `make pnr` is not
-  written yet.
-- After a link-down, a port's `ready_o` can wait for the watchdog to drain
-  packets of its own input that are queued in a row buffer VC behind packets
-  for the down output. The link cannot come back before that drain, so even a
-  short outage costs the good packets waiting for that output, which breaks
-  use case 2. `clos2x2` `bad_neighbor` seed 1 loses 541 good packets, all
-  drained at ports that went down, which fits this cause but has not been
-  traced packet by packet. With `WDOG_TIMEOUT` at 0 such a port stays not
-  ready until software sets and clears its port reset. No RTL fix is in place,
-  because it needs a change of the session rule or of the output's link-down
-  behaviour, and no test covers the port reset recovery yet.
+  cells for a radix-16 tile: 209,000 cells measured at radix 16. At radix 64
+  the switch alone is 121,000 cells, mostly sideband and head registers of
+  the row buffers.
 - Verilator `-Wall` runs on the radix-64 tile and the radix-4 router rather
   than on the flat radix-64 router, which takes over 8 minutes and 6 GB.
-- Not built or run yet: SymbiYosys proofs, coverage, `make pnr`, gate-level
-  simulation, use case 2 at one fault in 500 per class at radix 64 (the
-  `faults` test injects 8% at radix 4 and 16), use case 4 (adaptive routing
-  against adaptivity forced off), the Clos up-port balance at full load
-  (DR-10), a top-level overrun and reservation-boundary test and LOG_LOST at
-  the top.

@@ -99,7 +99,7 @@ requirements' figures.
 | --- | --- | --- | --- |
 | Zero-load latency, header in to header out, 1 / 5 / 9 flits | at most 24 cycles | 17 / 17 / 20 cycles at radix 4, 16 and 64, both builds | `make test` and `make accept` (`latency`) |
 | Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 95.0% dragonfly, 98.1% Clos | `make accept` (`throughput`) |
-| The same with all traffic on one VC | reported | 91.3% dragonfly at radix 64 (Clos not finished) | `make accept` (`throughput_1vc`) |
+| The same with all traffic on one VC | reported | 91.3% at radix 64, both builds | `make accept` (`throughput_1vc`) |
 | Stuck output, first discard after the last credit | timeout + 64 = 320 cycles | 263 and 269 cycles at radix 4, 292 at radix 16, seen at `irq_o` | `make test` (`stuck_output`) |
 | The same with the link held down, and with the neighbor resuming in mid-drain | 320 cycles | 263 to 271 cycles at radix 4 | `make test` (`stuck_link_down`, `stuck_resume`) |
 | Stuck output, worst change of the other outputs' rate over 10,000 cycles | at most 5% | 0.8% or less at radix 4 and 16, 0.7% at radix 64 | `make test`, `make accept` (`stuck_output`) |
@@ -189,8 +189,11 @@ Other known issues:
   the route and switch unit sweeps on the final tree have not been run.
 - Not all of `make accept` has run on the final tree: the use case tests
   added to `dv/accept.list` (`bad_neighbor`, `stuck_link_down`,
-  `adaptive_detour`, `up_balance`) have no radix-64 figure yet, and the Clos
-  `throughput_1vc` run did not finish.
+  `adaptive_detour`, `up_balance`) have no radix-64 figure yet. The radix-64
+  figures above were measured on the tree before this session's output and
+  ingress fixes, except `latency`, which gave the same figures on the final
+  tree. The radix-64 stuck-output figure (273 cycles) was seen by APB
+  polling, before the test moved to `irq_o`.
 - `make pnr` has laid out two of the radix-16 tile's blocks (congestion and
   port CSR). The port CSR run used 60 ps of credited sending clock tree in
   its minimum input delays, not the 80 ps now in the SDC. Ingress, route,

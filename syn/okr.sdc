@@ -2,16 +2,22 @@
 set clk_period 2500
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
-# The same file serves the tile and the router, so each group is applied to the
-# ports of that group that exist in the block being read. Delays are in ps. Every
-# minimum input delay is a sending register's fastest clock-to-output with no wire
-# credited, and every minimum output delay of -10 makes the path inside the block
-# cover a receiving register's hold time.
+# The same file serves the router, the tile and each unit laid out alone, so each
+# group is applied to the ports of that group that exist in the block being read.
+# Delays are in ps. Every minimum input delay is a sending register's fastest
+# clock-to-output with no wire credited, and every minimum output delay of -10 makes
+# the path inside the block cover a receiving register's hold time.
+array unset okr_constrained
+
 proc okr_delay {direction min max names} {
+  global okr_constrained
   set ports [get_ports -quiet $names]
   if {[llength $ports] > 0} {
     set_${direction}_delay -clock clk_i -min $min $ports
     set_${direction}_delay -clock clk_i -max $max $ports
+    foreach port $ports {
+      set okr_constrained([get_full_name $port]) 1
+    }
   }
 }
 
@@ -30,6 +36,28 @@ okr_delay input 20 1250 {row_i row_credit_i col_i col_credit_i col_levels_i row_
 okr_delay output -10 1250 {row_o row_credit_o col_o col_credit_o level_o col_vec_o}
 okr_delay input 20 1250 {gcfg_i csr_req_i log_pop_i}
 okr_delay output -10 1250 {csr_rsp_o log_o log_lost_o cause_seen_o}
+okr_delay output -10 1250 {gcfg_o req_o log_pop_o}
+okr_delay input 20 1250 {rsp_i log_i log_lost_i cause_seen_i}
+
+# UNITS OF A TILE
+# These apply only where a unit is laid out alone. A signal between two units may
+# pass through logic on both sides, so the cycle is split evenly between them. The
+# CSR request and response of the port registers are the CSR tree's own signals.
+okr_delay input 20 1250 {route_rsp_i free_i ibuf_empty_i tx_discard_busy_i}
+okr_delay output -10 1250 {route_req_o wr_o rel_o disc_o rx_session_o events_o err_o}
+okr_delay input 20 1250 {wr_i rel_i disc_i}
+okr_delay output -10 1250 {free_o empty_o occupancy_o free_count_o}
+okr_delay input 20 1250 {cong_i req_i tbl_wr_i tbl_rd_i}
+okr_delay output -10 1250 {rsp_o tbl_rd_valid_o tbl_rd_data_o busy_o}
+okr_delay input 20 1250 {credits_used_i col_occupancy_i}
+okr_delay output -10 1250 {levels_o}
+okr_delay output -10 1250 {credits_used_o col_occupancy_o tx_session_o tx_discard_busy_o drain_o}
+okr_delay input 20 1250 {events_i err_i status_i tbl_rd_valid_i tbl_rd_data_i}
+okr_delay output -10 1250 {cfg_o tbl_wr_o tbl_rd_o}
+
+# The timestamp and the port configuration come straight from registers of the
+# tile, so only a clock-to-output and the wire across the tile remain.
+okr_delay input 20 500 {now_i cfg_i}
 
 # COORDINATES
 # They are tied to constants at the top and never switch.
@@ -54,3 +82,16 @@ if {[llength [get_cells -quiet u_reset_sync*]] > 0} {
 # controller registers irq_o in the same way.
 okr_delay input 20 1000 {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i}
 okr_delay output -10 1000 {prdata_o pready_o pslverr_o irq_o}
+
+# PORT CHECK
+# A port that no group names would go untimed, so it stops the flow.
+set okr_missing {}
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  set name [get_full_name $port]
+  if {![info exists okr_constrained($name)]} {
+    lappend okr_missing $name
+  }
+}
+if {[llength $okr_missing] > 0} {
+  error "ports without input or output delays: [lrange $okr_missing 0 19]"
+}

@@ -1,0 +1,54 @@
+include $(dir $(lastword $(MAKEFILE_LIST)))tile.mk
+
+# BLOCK
+# make pnr lays out the radix-16 router (4 by 4 tiles) unit by unit, because a whole
+# tile is far past the size that fits in memory.
+OKR_BLOCK ?= port_csr
+OKR_ROWS = 4
+OKR_COLS = 4
+
+OKR_SIZE_PARAMS := NumRows $(OKR_ROWS) NumCols $(OKR_COLS)
+OKR_MODULE_ingress = okr_ingress
+OKR_PARAMS_ingress = Build $(OKR_BUILD_PARAM)
+OKR_MODULE_inbuf = okr_inbuf
+OKR_PARAMS_inbuf = NumCols $(OKR_COLS)
+OKR_MODULE_route = okr_route
+OKR_PARAMS_route = Build $(OKR_BUILD_PARAM) $(OKR_SIZE_PARAMS)
+OKR_MODULE_congestion = okr_congestion
+OKR_PARAMS_congestion = $(OKR_SIZE_PARAMS)
+OKR_MODULE_switch = okr_switch
+OKR_PARAMS_switch = $(OKR_SIZE_PARAMS)
+OKR_MODULE_output = okr_output
+OKR_PARAMS_output = Build $(OKR_BUILD_PARAM) NumRows $(OKR_ROWS)
+OKR_MODULE_port_csr = okr_port_csr
+OKR_PARAMS_port_csr =
+OKR_MODULE_csr = okr_csr
+OKR_PARAMS_csr = Build $(OKR_BUILD_PARAM) $(OKR_SIZE_PARAMS)
+
+ifeq ($(OKR_MODULE_$(OKR_BLOCK)),)
+  $(error OKR_BLOCK '$(OKR_BLOCK)' is not a block of make pnr)
+endif
+
+export DESIGN_NAME = $(OKR_MODULE_$(OKR_BLOCK))
+export DESIGN_NICKNAME = okr_$(OKR_BLOCK)
+export VERILOG_TOP_PARAMS = $(OKR_PARAMS_$(OKR_BLOCK))
+export FLOW_VARIANT = $(OKR_BUILD)_$(OKR_ROWS)x$(OKR_COLS)
+
+# SYNTHESIS
+export SYNTH_HIERARCHICAL = 0
+export SYNTH_KEEP_MODULES =
+
+# FLOORPLAN
+# The input buffer and the tables carry RAM macros, which need room for their halos
+# and for the channels between them.
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+
+# TIMING REPAIR
+export HOLD_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 20
+
+# Per-corner slack, DRC and unrouted nets for syn/pnr_report.py.
+export POST_FINAL_REPORT_TCL = $(OKR_SYN_DIR)/pnr_final.tcl

@@ -7,6 +7,12 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # Delays are in ps. Every minimum input delay is a sending register's fastest
 # clock-to-output with no wire credited, and every minimum output delay of -10 makes
 # the path inside the block cover a receiving register's hold time.
+#
+# The sending register's clock arrives through a tree like this block's own, so its
+# insertion delay is added to every minimum input delay. Without it, hold repair pads
+# each input by the whole tree latency of the receiving block.
+set tree_latency 60
+set input_min [expr {$tree_latency + 20}]
 array unset okr_constrained
 
 proc okr_delay {direction min max names} {
@@ -24,7 +30,7 @@ proc okr_delay {direction min max names} {
 # LINK PORTS
 # The link layer registers both directions at its side of the pins, so its
 # clock-to-output and the wire to the port take a fifth of the cycle each way.
-okr_delay input 20 500 {rx_flit_i tx_credit_i link_up_i}
+okr_delay input $input_min 500 {rx_flit_i tx_credit_i link_up_i}
 okr_delay output -10 500 {rx_credit_o tx_flit_o ready_o}
 
 # TILE ARRAY
@@ -32,36 +38,39 @@ okr_delay output -10 500 {rx_credit_o tx_flit_o ready_o}
 # receiving tile, so the cycle is split evenly between the sending tile and the
 # wire plus the receiving tile. The same holds for the CSR tree, which is
 # registered at the CSR block and spans the array.
-okr_delay input 20 1250 {row_i row_credit_i col_i col_credit_i col_levels_i row_vecs_i}
+okr_delay input $input_min 1250 {row_i row_credit_i col_i col_credit_i col_levels_i row_vecs_i}
 okr_delay output -10 1250 {row_o row_credit_o col_o col_credit_o level_o col_vec_o}
-okr_delay input 20 1250 {gcfg_i csr_req_i log_pop_i}
+okr_delay input $input_min 1250 {gcfg_i csr_req_i log_pop_i}
 okr_delay output -10 1250 {csr_rsp_o log_o log_lost_o cause_seen_o}
 okr_delay output -10 1250 {gcfg_o req_o log_pop_o}
-okr_delay input 20 1250 {rsp_i log_i log_lost_i cause_seen_i}
+okr_delay input $input_min 1250 {rsp_i log_i log_lost_i cause_seen_i}
 
 # UNITS OF A TILE
 # These apply only where a unit is laid out alone. A signal between two units may
 # pass through logic on both sides, so the cycle is split evenly between them. The
 # CSR request and response of the port registers are the CSR tree's own signals.
-okr_delay input 20 1250 {route_rsp_i free_i ibuf_empty_i tx_discard_busy_i}
+okr_delay input $input_min 1250 {route_rsp_i free_i ibuf_empty_i tx_discard_busy_i}
 okr_delay output -10 1250 {route_req_o wr_o rel_o disc_o rx_session_o events_o err_o}
-okr_delay input 20 1250 {wr_i rel_i disc_i}
+okr_delay input $input_min 1250 {wr_i rel_i disc_i}
 okr_delay output -10 1250 {free_o empty_o occupancy_o free_count_o}
-okr_delay input 20 1250 {cong_i req_i tbl_wr_i tbl_rd_i}
+okr_delay input $input_min 1250 {cong_i req_i tbl_wr_i tbl_rd_i}
 okr_delay output -10 1250 {rsp_o tbl_rd_valid_o tbl_rd_data_o busy_o}
-okr_delay input 20 1250 {credits_used_i col_occupancy_i}
+okr_delay input $input_min 1250 {credits_used_i col_occupancy_i}
 okr_delay output -10 1250 {levels_o}
 okr_delay output -10 1250 {credits_used_o col_occupancy_o tx_session_o tx_discard_busy_o drain_o}
-okr_delay input 20 1250 {events_i err_i status_i tbl_rd_valid_i tbl_rd_data_i}
+okr_delay input $input_min 1250 {events_i err_i status_i tbl_rd_valid_i tbl_rd_data_i}
+okr_delay input $input_min 1250 {head_valid_i head_side_i head_key_i grant_i grant_vc_i}
+okr_delay output -10 1250 {head_valid_o head_side_o head_key_o grant_o grant_vc_o col_grant_o}
+okr_delay output -10 1250 {credit_o flit_o}
 okr_delay output -10 1250 {cfg_o tbl_wr_o tbl_rd_o}
 
 # The timestamp and the port configuration come straight from registers of the
 # tile, so only a clock-to-output and the wire across the tile remain.
-okr_delay input 20 500 {now_i cfg_i}
+okr_delay input $input_min 500 {now_i cfg_i}
 
 # COORDINATES
 # They are tied to constants at the top and never switch.
-okr_delay input 20 1250 {my_row_i my_col_i port_num_i}
+okr_delay input $input_min 1250 {my_row_i my_col_i port_num_i}
 set okr_coordinates [get_ports -quiet {my_row_i my_col_i port_num_i}]
 if {[llength $okr_coordinates] > 0} {
   set_false_path -from $okr_coordinates
@@ -71,7 +80,7 @@ if {[llength $okr_coordinates] > 0} {
 # A tile's reset comes from the synchronizer register at the top, across the array.
 # In the block that holds the synchronizer, rst_ni is asynchronous and reaches only
 # the synchronizer, so it is not timed.
-okr_delay input 20 1250 {rst_ni}
+okr_delay input $input_min 1250 {rst_ni}
 if {[llength [get_cells -quiet u_reset_sync*]] > 0} {
   set_false_path -from [get_ports rst_ni]
 }
@@ -80,7 +89,7 @@ if {[llength [get_cells -quiet u_reset_sync*]] > 0} {
 # The APB master drives and samples the bus from registers behind its own
 # interconnect, which takes two fifths of the cycle each way. The interrupt
 # controller registers irq_o in the same way.
-okr_delay input 20 1000 {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i}
+okr_delay input $input_min 1000 {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i}
 okr_delay output -10 1000 {prdata_o pready_o pslverr_o irq_o}
 
 # PORT CHECK

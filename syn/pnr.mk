@@ -18,6 +18,10 @@ OKR_MODULE_congestion = okr_congestion
 OKR_PARAMS_congestion = $(OKR_SIZE_PARAMS)
 OKR_MODULE_switch = okr_switch
 OKR_PARAMS_switch = $(OKR_SIZE_PARAMS)
+OKR_MODULE_row_buf = okr_row_buf
+OKR_PARAMS_row_buf =
+OKR_MODULE_sw_alloc = okr_sw_alloc
+OKR_PARAMS_sw_alloc = $(OKR_SIZE_PARAMS)
 OKR_MODULE_output = okr_output
 OKR_PARAMS_output = Build $(OKR_BUILD_PARAM) NumRows $(OKR_ROWS)
 OKR_MODULE_port_csr = okr_port_csr
@@ -47,8 +51,8 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
 # TIMING REPAIR
-export HOLD_SLACK_MARGIN = 20
-export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 10
 
 # Per-corner slack, DRC and unrouted nets for syn/pnr_report.py.
 export POST_FINAL_REPORT_TCL = $(OKR_SYN_DIR)/pnr_final.tcl

@@ -10,8 +10,9 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 #
 # The sending register's clock arrives through a tree like this block's own, so its
 # insertion delay is added to every minimum input delay. Without it, hold repair pads
-# each input by the whole tree latency of the receiving block.
-set tree_latency 60
+# each input by the whole tree latency of the receiving block. The shortest insertion
+# delay at the fast corner is about 88 ps in the smallest block, so 80 ps is credited.
+set tree_latency 80
 set input_min [expr {$tree_latency + 20}]
 array unset okr_constrained
 

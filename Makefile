@@ -8,7 +8,7 @@ JOBS       ?= $(shell nproc)
 ONLY       ?=
 SEEDS      ?=
 
-.PHONY: ci lint test accept elab mutants synth clean
+.PHONY: ci lint test accept elab mutants synth pnr gls gls_test gls_reset clean
 
 # The output unit's mutants join CI once its surviving mutant has a test (see the README).
 CI_MUTANT_UNITS := ingress inbuf route switch csr
@@ -95,3 +95,73 @@ synth:
 	    --glue-netlist $$results/okr_router/$$v/1_2_yosys.v || status=1; \
 	done; \
 	exit $$status
+
+# PNR
+# The radix-16 router (4 by 4 tiles) is laid out unit by unit on ASAP7 from one
+# configuration (syn/pnr.mk) and one SDC, and each block is run from a clean start.
+PNR_WORK   ?= $(CURDIR)/build/pnr
+PNR_BUILD  ?= dragonfly
+PNR_BLOCKS ?= port_csr congestion ingress route output inbuf switch csr
+PNR_CORES  ?= 3
+PNR_FLOW    = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+              WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) DESIGN_CONFIG=syn/pnr.mk OKR_BUILD=$(PNR_BUILD)
+
+pnr:
+	@status=0; \
+	mkdir -p $(PNR_WORK); \
+	for b in $(PNR_BLOCKS); do \
+	  echo "pnr: $$b"; \
+	  $(PNR_FLOW) OKR_BLOCK=$$b clean_all > /dev/null; \
+	  $(PNR_FLOW) OKR_BLOCK=$$b finish > $(PNR_WORK)/$$b.log 2>&1 \
+	    || { echo "pnr: the flow failed for $$b, see $(PNR_WORK)/$$b.log"; status=1; }; \
+	done; \
+	python3 syn/pnr_report.py --work $(PNR_WORK) --variant $(PNR_BUILD)_4x4 $(PNR_BLOCKS) || status=1; \
+	exit $$status
+
+# GATE LEVEL
+# The radix-4 router is synthesized flat onto ASAP7 cells and RAM macros. gls_test runs one router
+# test with traffic on that netlist in Verilator, and gls_reset starts it from unknown
+# values in Icarus and checks that every control output is known after reset.
+GLS_WORK    ?= $(CURDIR)/build/gls
+GLS_BUILD   ?= dragonfly
+GLS_TEST    ?= random
+GLS_SEED    ?= 1
+GLS_VARIANT  = $(if $(filter clos,$(GLS_BUILD)),1,0)
+GLS_NETLIST  = $(GLS_WORK)/okr_router_$(GLS_BUILD)_2x2.v
+GLS_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_MODELS   = $(addprefix rtl/common/asap7_models/,$(shell cat rtl/common/asap7_models/asap7_models.f))
+
+gls: gls_test gls_reset
+
+$(GLS_NETLIST):
+	mkdir -p $(GLS_WORK)
+	OKR_BUILD_PARAM=okr_pkg::Build$(if $(filter clos,$(GLS_BUILD)),Clos,Dragonfly) \
+	  OKR_GLS_OUT=$(GLS_WORK)/okr_router_synth_$(GLS_BUILD).v TMPDIR=/tmp \
+	  yosys -q -l $(GLS_WORK)/synth_$(GLS_BUILD).log -c syn/gls_synth.tcl > /dev/null \
+	  || { echo "gls: synthesis failed, see $(GLS_WORK)/synth_$(GLS_BUILD).log"; exit 1; }
+	sed 's/^module okr_router(/module okr_router_netlist(/' $(GLS_WORK)/okr_router_synth_$(GLS_BUILD).v > $@
+	grep -q '^module okr_router_netlist(' $@
+
+gls_test: $(GLS_NETLIST)
+	verilator --main --exe --timing --assert -O1 -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique --Mdir $(GLS_WORK)/test_$(GLS_BUILD) -o tb \
+	  --top-module tb_router -GBuild=$(GLS_VARIANT) -GNumRows=2 -GNumCols=2 \
+	  +incdir+rtl/common rtl/pkg/okr_pkg.sv -f dv/dv.f dv/gls/okr_router_gls.sv \
+	  $(GLS_NETLIST) $(GLS_MODELS) $(GLS_CELLS) --build -j 2 > $(GLS_WORK)/test_$(GLS_BUILD).build.log 2>&1 \
+	  || { echo "gls_test: build failed, see $(GLS_WORK)/test_$(GLS_BUILD).build.log"; exit 1; }
+	$(GLS_WORK)/test_$(GLS_BUILD)/tb +test=$(GLS_TEST) +seed=$(GLS_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$$(( $(GLS_SEED) + 1 )) > $(GLS_WORK)/test_$(GLS_BUILD).log 2>&1; \
+	  code=$$?; grep '^TEST \|^METRIC' $(GLS_WORK)/test_$(GLS_BUILD).log; \
+	  [ $$code -eq 0 ] && grep -q '^TEST PASSED' $(GLS_WORK)/test_$(GLS_BUILD).log \
+	  && ! grep -q '^TEST FAILED' $(GLS_WORK)/test_$(GLS_BUILD).log
+
+gls_reset: $(GLS_NETLIST)
+	iverilog -g2012 -o $(GLS_WORK)/reset_$(GLS_BUILD).vvp -s tb_gls_reset \
+	  dv/gls/tb_gls_reset.sv $(GLS_NETLIST) $(GLS_MODELS) $(GLS_CELLS) \
+	  > $(GLS_WORK)/reset_$(GLS_BUILD).build.log 2>&1 \
+	  || { echo "gls_reset: build failed, see $(GLS_WORK)/reset_$(GLS_BUILD).build.log"; exit 1; }
+	vvp -n $(GLS_WORK)/reset_$(GLS_BUILD).vvp > $(GLS_WORK)/reset_$(GLS_BUILD).log 2>&1; \
+	  code=$$?; grep '^TEST \|^UNKNOWN' $(GLS_WORK)/reset_$(GLS_BUILD).log; \
+	  [ $$code -eq 0 ] && grep -q '^TEST PASSED' $(GLS_WORK)/reset_$(GLS_BUILD).log \
+	  && ! grep -q '^TEST FAILED' $(GLS_WORK)/reset_$(GLS_BUILD).log

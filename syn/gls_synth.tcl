@@ -12,13 +12,14 @@ set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_
 foreach macro [glob $lib_dir/fakeram7_*.lib $lib_dir/fakeregfile_*.lib] {
   read_liberty -lib $macro
 }
-read_slang -D OKR_ASAP7_MACROS -f rtl/okr_common.f -f rtl/okr_router.f --top okr_router \
+read_slang -D SYNTHESIS -D OKR_ASAP7_MACROS --keep-hierarchy --compat=vcs --ignore-assertions \
+  -f rtl/okr_common.f -f rtl/okr_router.f --top okr_router \
   -G Build=$::env(OKR_BUILD_PARAM) -G NumRows=2 -G NumCols=2
 
 # MAPPING
-# The netlist is only simulated, so ABC runs its default script instead of the flow's
-# timing-driven one, which takes hours on the flat router.
-synth -top okr_router -flatten
+# The netlist is only simulated, so ABC runs its default script once per module instead
+# of the flow's timing-driven one, which takes hours on the router.
+synth -top okr_router -noabc
 dfflibmap -liberty $seq_lib {*}$dont_use
 set abc_libs {}
 foreach lib $cell_libs {

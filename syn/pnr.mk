@@ -45,7 +45,10 @@ export SYNTH_KEEP_MODULES =
 # FLOORPLAN
 # The input buffer and the tables carry RAM macros, which need room for their halos
 # and for the channels between them.
-export CORE_UTILIZATION ?= 40
+# The congestion slice has more pins than its cells give perimeter for, so its
+# core is sparse.
+OKR_UTILIZATION_congestion = 10
+export CORE_UTILIZATION = $(or $(OKR_UTILIZATION_$(OKR_BLOCK)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55

@@ -130,7 +130,7 @@ GLS_VARIANT  = $(if $(filter clos,$(GLS_BUILD)),1,0)
 GLS_NETLIST  = $(GLS_WORK)/okr_router_$(GLS_BUILD)_2x2.v
 GLS_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GLS_MODELS   = $(addprefix rtl/common/asap7_models/,$(shell cat rtl/common/asap7_models/asap7_models.f))
+GLS_MODELS   = $(shell cat rtl/common/asap7_models/asap7_models.f)
 
 gls: gls_test gls_reset
 

@@ -8,13 +8,14 @@ JOBS       ?= $(shell nproc)
 ONLY       ?=
 SEEDS      ?=
 
-.PHONY: ci lint test accept elab mutants synth pnr gls gls_test gls_reset clean
+.PHONY: ci lint test accept elab formal coverage mutants synth pnr gls gls_test gls_reset clean
 
-# The output unit's mutants join CI once its surviving mutant has a test (see the README).
-CI_MUTANT_UNITS := ingress inbuf route switch csr
+# M24 survives every test so far and is left out of CI until it is killed or waived. Coverage
+# is not in CI yet (see the README).
+CI_MUTANT_SKIP ?= M24
 
-ci: lint test elab
-	$(MAKE) mutants MUTANT_UNITS="$(CI_MUTANT_UNITS)"
+ci: lint test elab formal
+	$(MAKE) mutants MUTANT_SKIP="$(CI_MUTANT_SKIP)"
 
 # LINT
 # Verilator takes many minutes on the flat radix-64 router, so it checks the radix-64 tile and the
@@ -36,6 +37,17 @@ test:
 	python3 scripts/run_tests.py --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)') \
 	  $(if $(SEEDS),--seeds $(SEEDS))
 
+# COVERAGE
+# Runs the test list with line coverage and the cover points built in, then merges the data and
+# checks it against the targets. A test failure still gives the report, and fails the target.
+COVERAGE_STRICT ?= 1
+
+coverage:
+	@python3 scripts/run_tests.py --out build/coverage --jobs $(JOBS) --coverage \
+	  $(if $(ONLY),--only '$(ONLY)'); status=$$?; \
+	python3 scripts/coverage.py --out build/coverage \
+	  $(if $(filter 0,$(COVERAGE_STRICT)),--report-only) && exit $$status
+
 # ACCEPT
 # The acceptance runs at radix 64. Each build takes a long time, so it runs outside CI.
 accept:
@@ -55,12 +67,20 @@ elab:
 clean:
 	rm -rf build
 
+# FORMAL
+# SymbiYosys tasks at radix 4, one line each. An undecided or timed-out proof fails the target.
+FORMAL_OUT     ?= build/formal
+FORMAL_TIMEOUT ?= 600
+formal:
+	formal/run.sh $(FORMAL_OUT) $(FORMAL_TIMEOUT) $(JOBS)
+
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy and run against its test.
 MUTANT_UNITS ?=
+MUTANT_SKIP  ?=
 mutants:
-	python3 scripts/mutants.py run --jobs 2 --parallel $$(( $(JOBS) / 2 )) \
-	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+	python3 scripts/mutants.py run --jobs $(JOBS) --parallel $(JOBS) \
+	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_SKIP),--skip $(MUTANT_SKIP))
 
 # SYNTH
 # The radix-64 router is synthesized in the OpenROAD flow on ASAP7 as one tile, with its

@@ -22,6 +22,8 @@ package okr_bfm_pkg;
     okr_scoreboard   sb;
     okr_packet       queue         [NumVcs] [$];
     okr_packet       active        [NumVcs];
+    okr_packet       tail_missing  [NumVcs];  // sent without its tail, still open at the router
+    longint unsigned tail_cycle    [NumVcs];
     int unsigned     position      [NumVcs];
     int              outstanding   [NumVcs];
     int unsigned     reserve;
@@ -31,6 +33,7 @@ package okr_bfm_pkg;
     int unsigned     gap_percent;
     int unsigned     settle_cycles;
     bit              want_up;
+    bit              ready_may_fall;  // the test sets port reset, which ends the session
     bit              link_up;
     longint unsigned up_cycle;
     longint unsigned down_cycle;
@@ -50,6 +53,7 @@ package okr_bfm_pkg;
       gap_percent = 0;
       settle_cycles = 4;
       want_up = 1'b0;
+      ready_may_fall = 1'b0;
       link_up = 1'b0;
       up_cycle = 0;
       down_cycle = 0;
@@ -59,6 +63,7 @@ package okr_bfm_pkg;
       credits_back = 0;
       for (int v = 0; v < NumVcs; v++) begin
         active[v] = null;
+        tail_missing[v] = null;
         position[v] = 0;
         outstanding[v] = 0;
       end
@@ -117,6 +122,16 @@ package okr_bfm_pkg;
           else sb.rx_cut(active[v], position[v]);
           active[v] = null;
         end
+
+        // A packet that lost its tail is open until the next header on its VC
+        if (tail_missing[v] != null) begin
+          if (cycle > tail_cycle[v] + 200) begin
+            dv_error($sformatf("rx %0d vc %0d: testbench took the link down too close to the open-packet timeout",
+                               port, v));
+          end
+          sb.rx_cut(tail_missing[v], tail_missing[v].nflits);
+          tail_missing[v] = null;
+        end
       end
       num_active = 0;
     endfunction
@@ -149,6 +164,9 @@ package okr_bfm_pkg;
       end
 
       // Link session
+      // The router samples link_up with the ready_o of the cycle before, which this tick sees
+      // now. If ready_o fell as the link came up, no session started and the link goes down
+      // again. A fall later in the session breaks the interface.
       if (!link_up && want_up && ready) begin
         link_up  = 1'b1;
         up_cycle = cycle;
@@ -156,6 +174,11 @@ package okr_bfm_pkg;
       end else if (link_up && !want_up) begin
         link_up = 1'b0;
         take_down(cycle);
+      end else if (link_up && !ready) begin
+        link_up = 1'b0;
+        take_down(cycle);
+        if (cycle <= up_cycle + 1) sb.link_downs[port]--;  // no session was made
+        else if (!ready_may_fall) dv_error($sformatf("rx %0d: ready_o fell during a session", port));
       end
       link_up_out = link_up;
       if (!link_up || cycle < up_cycle + settle_cycles) return;
@@ -163,12 +186,11 @@ package okr_bfm_pkg;
       // Packet starts
       for (int i = 0; i < NumVcs; i++) begin
         vc = (start_pointer + i) % NumVcs;
-        if (active[vc] == null && queue[vc].size() != 0 && num_active < max_active && can_start(
-                vc, queue[vc][0].nflits
-            )) begin
+        if (active[vc] == null && queue[vc].size() != 0 && num_active < max_active &&
+            (queue[vc][0].ignore_credits || can_start(vc, queue[vc][0].nflits))) begin
           active[vc]   = queue[vc].pop_front();
           position[vc] = 0;
-          outstanding[vc] += int'(active[vc].nflits);
+          outstanding[vc] += int'(active[vc].nflits - active[vc].uncredited);
           num_active++;
         end
       end
@@ -183,10 +205,15 @@ package okr_bfm_pkg;
       end
       flit = active[vc].wire_flit(position[vc]);
       if (position[vc] == 0) active[vc].hdr_cycle = cycle + 1;
+      if (flit.first) tail_missing[vc] = null;
       position[vc]++;
       sent_flits++;
       sb.count_rx_flit();
       if (position[vc] == active[vc].nflits) begin
+        if (active[vc].fault == FaultTruncation) begin
+          tail_missing[vc] = active[vc];
+          tail_cycle[vc]   = cycle;
+        end
         active[vc].sent = 1'b1;
         active[vc] = null;
         num_active--;
@@ -216,13 +243,14 @@ package okr_bfm_pkg;
     bit              open        [NumVcs];
     int unsigned     current_id  [NumVcs];
     int unsigned     index       [NumVcs];
-    localparam int unsigned DownGrace = 4;
     bit              link_q;
     bit              cut_pending;
     longint unsigned down_cycle;
     longint unsigned next_rate;
     int unsigned     return_pointer;
     int              excess_vc;
+    int unsigned     excess_count;  // credits beyond those held, in the excess return
+    int unsigned     excess_events;
     longint unsigned flits_seen;
     longint unsigned pkts_seen;
     longint unsigned last_credit    [NumVcs];
@@ -244,6 +272,8 @@ package okr_bfm_pkg;
       next_rate = 0;
       return_pointer = 0;
       excess_vc = -1;
+      excess_count = 1;
+      excess_events = 0;
       flits_seen = 0;
       pkts_seen = 0;
       reset_session();
@@ -275,7 +305,7 @@ package okr_bfm_pkg;
       int shared_used;
       longint unsigned when;
       vc = flit.vc;
-      if (!link_q && cycle > down_cycle + DownGrace) begin
+      if (!link_q) begin
         dv_error($sformatf("tx %0d: flit sent while the link is down", port));
       end
       if (flit.poison) dv_error($sformatf("tx %0d vc %0d: poison set on a tx flit", port, vc));
@@ -345,8 +375,8 @@ package okr_bfm_pkg;
       link_q = link_up;
       if (flit.valid) receive(cycle, flit);
 
-      // Flits already in the router's output registers may follow the link-down
-      if (cut_pending && cycle >= down_cycle + DownGrace) begin
+      // tx_flit_o.valid is gated by link_up_i in the same cycle, so nothing follows the link-down
+      if (cut_pending) begin
         for (int v = 0; v < NumVcs; v++) begin
           if (open[v]) sb.tx_cut(port, current_id[v]);
           open[v] = 1'b0;
@@ -355,11 +385,17 @@ package okr_bfm_pkg;
       end
       if (!link_up) return;
 
+      // An excess return gives back every credit held on the VC and excess_count more
       if (excess_vc >= 0) begin
+        vc = excess_vc;
         credit.valid = 1'b1;
-        credit.vc = 3'(excess_vc);
-        credit.count = 1;
+        credit.vc = 3'(vc);
+        credit.count = 4'(held[vc] + int'(excess_count));
+        held[vc] = 0;
+        due[vc].delete();
+        last_credit[vc] = cycle;
         excess_vc = -1;
+        excess_events++;
         return;
       end
       if (policy == CreditStop) return;

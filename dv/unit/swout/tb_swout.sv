@@ -186,6 +186,53 @@ module tb_swout #(
   longint                    drain_fall        [  NumRows]                           [NumVcs];
   logic      [   NumVcs-1:0] drain_prev        [  NumRows];
 
+  // COLUMN BUFFER RESIDENCE
+  // Flits of one column buffer VC are timed from the column channel to their column credit.
+  // Flits already held at the start are skipped, because the buffer is first in, first out.
+  bit                        watch_on = 1'b0;
+  int                        watch_row;
+  int                        watch_out;
+  int                        watch_vc;
+  int                        watch_skip;
+  int                        watch_count;
+  longint                    watch_worst;
+  longint                    watch_q           [        $];
+
+  function automatic void watch_start(int row, int out_row, int vc);
+    watch_row = row;
+    watch_out = out_row;
+    watch_vc = vc;
+    watch_skip = model.col_inflight[row][out_row][vc];
+    watch_count = 0;
+    watch_worst = 0;
+    watch_q.delete();
+    watch_on = 1'b1;
+  endfunction
+
+  // Flits still held at the end count with their age so far.
+  function automatic void watch_stop();
+    watch_on = 1'b0;
+    if (watch_q.size() != 0 && cyc - watch_q[0] > watch_worst) watch_worst = cyc - watch_q[0];
+  endfunction
+
+  always @(negedge clk) begin
+    if (watch_on && rst_n) begin
+      if (col_credit_out[watch_out][watch_row].valid &&
+          int'(col_credit_out[watch_out][watch_row].vc) == watch_vc) begin
+        if (watch_skip > 0) begin
+          watch_skip--;
+        end else if (watch_q.size() != 0) begin
+          if (cyc - watch_q[0] > watch_worst) watch_worst = cyc - watch_q[0];
+          void'(watch_q.pop_front());
+          watch_count++;
+        end
+      end
+      if (col_out[watch_row][watch_out].valid &&
+          int'(col_out[watch_row][watch_out].side.out_vc) == watch_vc)
+        watch_q.push_back(cyc);
+    end
+  end
+
   // SOURCES AND DRIVERS
   function automatic int queued_pkts(int source);
     int total;
@@ -1637,6 +1684,83 @@ module tb_swout #(
     final_checks("drain of an idle VC");
   endtask
 
+  // VCS DRAINING TOGETHER
+  // Three lower VCs of one column buffer are in drain and keep a packet start at the column
+  // head in every cycle. An upper VC that enters drain later, with its column buffer full, must
+  // still lose its packets within the timeout plus 64 cycles.
+  task automatic test_drain_shared();
+    int     out_row;
+    int     row;
+    int     lows    [3];
+    int     high;
+    int     timeout;
+    bit     all_in;
+    longint start;
+    start_test();
+    out_row = 1 % NumRows;
+    row = 2 % NumRows;
+    lows = '{1, 2, 3};
+    high = 6;
+    timeout = 200;
+    cfg_drv[out_row].wdog_timeout = 16'(timeout);
+    model.allow_missing[out_row] = 1'b1;
+    links_up();
+    foreach (lows[k]) begin
+      add_flow(input_at(row, k == 2 ? 3 : k), out_row, lows[k]);
+      set_source(input_at(row, k == 2 ? 3 : k), len_mask(1), -1, 3);
+    end
+    wait_cycles(300);
+
+    // Neighbor stops
+    // The upper VC starts only now, so it enters drain after the lower VCs, and with 1-flit
+    // packets no started packet of it is left to reach the link.
+    sink_stuck[out_row] = 1'b1;
+    wait_cycles(timeout / 2);
+    add_flow(input_at(row, 2), out_row, high);
+    set_source(input_at(row, 2), len_mask(1), -1, 3);
+    start = cyc;
+    do begin
+      @(posedge clk);
+      all_in = drain[out_row][high];
+      foreach (lows[k]) all_in &= drain[out_row][lows[k]];
+      if (cyc - start > 4 * timeout + 1000) begin
+        model.error($sformatf("drain not entered on VCs 1, 2, 3 and 6 (drain %b)", drain[out_row]));
+        finish_test();
+      end
+    end while (!all_in);
+    foreach (lows[k]) begin
+      if (drain_rise[out_row][high] <= drain_rise[out_row][lows[k]])
+        model.error($sformatf("VC %0d entered drain before VC %0d", high, lows[k]));
+    end
+
+    // Residence of the upper VC while all drain
+    watch_start(row, out_row, high);
+    wait_cycles(4 * timeout);
+    watch_stop();
+    metrics.push_back($sformatf(
+                      "METRIC drain_shared flits_drained=%0d worst_residence=%0d limit=%0d",
+                      watch_count,
+                      watch_worst,
+                      timeout + 64
+                      ));
+    if (watch_worst > timeout + 64)
+      model.error($sformatf(
+                  "VC %0d flit held %0d cycles in column buffer %0d while in drain, limit %0d",
+                  high,
+                  watch_worst,
+                  row,
+                  timeout + 64
+                  ));
+    if (watch_count == 0)
+      model.error($sformatf("VC %0d drained nothing in %0d cycles", high, 4 * timeout));
+
+    // Neighbor resumes
+    stop_sources();
+    sink_stuck[out_row] = 1'b0;
+    wait_quiet(20000, "VCs draining together");
+    final_checks("VCs draining together");
+  endtask
+
   // LINK SHARE
   // Eight VCs saturate one output. Dragonfly shares the link equally by VC, Clos by the traffic
   // class weights, with a zero weight taken as one.
@@ -1867,6 +1991,7 @@ module tb_swout #(
       "link_share":      test_link_share();
       "credit_starve":   test_credit_starve();
       "drain_idle_vc":   test_drain_idle_vc();
+      "drain_shared":    test_drain_shared();
       "random":          test_random(RandomPlain);
       "random_stalls":   test_random(RandomStalls);
       "random_sessions": test_random(RandomSessions);

@@ -81,7 +81,7 @@ Other targets, outside CI:
 | `make accept` | The radix-64 runs of `dv/accept.list`. The tile is verilated once as a library that serves all 64 instances |
 | `make synth` | Radix-64 synthesis on ASAP7 in the OpenROAD flow (one tile, and the glue with every tile a black box), timed in OpenSTA at 400 MHz at the slow corner. The router is timed with 64 instances of the tile's timing model. Needs `FLOW_HOME` |
 | `make pnr` | Layout of the unit blocks of the radix-16 tile on ASAP7 from one `syn/pnr.mk` and one SDC, at both corners, with a report of cells, area, slack, DRC and unrouted nets per block. Needs `FLOW_HOME` |
-| `make gls_reset`, `make gls_test` | The synthesized radix-4 router started from X in Icarus, and one test with traffic on the netlist |
+| `make gls_reset`, `make gls_test` | The radix-4 router synthesized by Yosys onto ASAP7 cells (ABC's default script, hierarchy kept) and simulated at gate level: from X in Icarus, checking that every control output is known after reset, and one test with traffic. Needs `FLOW_HOME` |
 
 `ONLY=<regex>` selects tests by `config/test/seed`, for example
 `make test ONLY='^df2x2/random'`, and `SEEDS=1-50` replaces the listed seeds
@@ -110,6 +110,7 @@ requirements' figures.
 | Formal proofs, radix 4 | every task proved | 14 properties proved by k-induction and 2 cover checks reached, see below | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
 | Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Other blocks not laid out yet | `make pnr` |
+| Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset (499,416 cells) | `make gls_reset` |
 | Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` |
 | Tile size at radix 16 | none set | 209,000 cells and 62 RAM macros (input buffer 58,500, switch 55,400, route 39,900, ingress 23,700, output 23,000, port CSR 7,200) | `make pnr` (synthesis step) |
 
@@ -199,6 +200,15 @@ Other known issues:
   its minimum input delays, not the 80 ps now in the SDC. Ingress, route,
   output, input buffer and switch are not laid out, and the input buffer and
   switch must be split to stay under 40,000 cells.
+- `make gls_test`, the netlist test with traffic, has not run to the end:
+  its Verilator build of the 499,416-cell netlist passed 5.7 GB and was
+  stopped. The gate-level netlist comes from Yosys with ABC's default script,
+  because the flow's own synthesis ran its timing-driven mapping once per
+  uniquified instance. The Clos build has no gate-level run.
+- The input buffer (58,500 cells at radix 16) cannot be split into
+  submodules under 40,000 cells, because most of it is its own logic, such
+  as the 2,048-bit next-slot array in flops. Moving that array into a RAM
+  behind a wrapper would allow it.
 - `make synth` figures are from synthesis without wire delays or clock
   uncertainty, so layout will take some of the margin.
 - The tile is far larger than the architecture's estimate of about 30,000

@@ -88,7 +88,8 @@ Other targets, outside CI:
 of the selected tests for a seed sweep. Tools: Verilator 5, slang, Yosys
 with `read_slang`, SymbiYosys with Bitwuzla, ccache, Python 3, and for
 `make synth` and `make pnr` the OpenROAD flow with ASAP7. `.ci/run` installs
-what is missing and runs `make ci`.
+what is missing and runs `make ci`, which took 24 minutes on 8 cores (135
+CPU minutes) from a clean clone.
 
 ## Measured results
 
@@ -107,6 +108,7 @@ requirements' figures.
 | Clos up-port load at full load, worst 1,000-cycle slice against the fair share | within the testbench's 40% | 4% at radix 4, 5% at radix 16 | `make test` (`up_balance`) |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
+| Deliberate test bugs caught | every mutant not waived | 29 of the 30 rows that run are killed (M01 to M31 without the waived M16). M24 survives and is printed as a known survivor | `make mutants` |
 | Formal proofs, radix 4 | every task proved | 14 properties proved by k-induction and 2 cover checks reached, see below | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
 | Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Other blocks not laid out yet | `make pnr` |

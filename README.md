@@ -108,13 +108,12 @@ requirements' figures.
 | Clos up-port load at full load, worst 1,000-cycle slice against the fair share | within the testbench's 40% | 4% at radix 4, 5% at radix 16 | `make test` (`up_balance`) |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
-| Deliberate test bugs caught | every mutant not waived | 29 of the 30 rows that run are killed (M01 to M31 without the waived M16). M24 survives and is printed as a known survivor | `make mutants` |
+| Deliberate test bugs caught | every mutant not waived | 30 rows are in play (M01 to M31 without the waived M16). The 29 that CI runs are killed. M24 survives every test and is skipped as a known survivor | `make mutants` |
 | Formal proofs, radix 4 | every task proved | 14 properties proved by k-induction and 2 cover checks reached, see below | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
 | Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Other blocks not laid out yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset (499,416 cells) | `make gls_reset` |
 | Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` |
-| Tile size at radix 16 | none set | 209,000 cells and 62 RAM macros (input buffer 58,500, switch 55,400, route 39,900, ingress 23,700, output 23,000, port CSR 7,200) | `make pnr` (synthesis step) |
 
 The formal tasks run at radix 4 with these depths and reductions:
 
@@ -132,7 +131,8 @@ The formal tasks run at radix 4 with these depths and reductions:
 
 The radix-64 build of `make accept` takes about 19 minutes per build on a
 loaded machine (tile library 11 minutes, top 8 minutes), with about 1.2 GB
-resident at the sampled peak, and simulates 134 to 163 cycles per CPU second on one core.
+resident at the sampled peak, and simulates 134 to 163 cycles per CPU
+second on one core.
 
 ## Known issues
 
@@ -198,7 +198,11 @@ Other known issues:
   tree. The radix-64 stuck-output figure (273 cycles) was seen by APB
   polling, before the test moved to `irq_o`.
 - `make pnr` has laid out two of the radix-16 tile's blocks (congestion and
-  port CSR). The port CSR run used 60 ps of credited sending clock tree in
+  port CSR), both in the dragonfly build. The partition comes from one
+  synthesis of the radix-16 tile with its units kept, run by hand with the
+  flow's synthesis step outside a make target: 209,000 cells and 62 RAM
+  macros (input buffer 58,500, switch 55,400, route 39,900, ingress 23,700,
+  output 23,000, port CSR 7,200, congestion 640). The port CSR run used 60 ps of credited sending clock tree in
   its minimum input delays, not the 80 ps now in the SDC. Ingress, route,
   output, input buffer and switch are not laid out, and the input buffer and
   switch must be split to stay under 40,000 cells.
@@ -214,7 +218,7 @@ Other known issues:
 - `make synth` figures are from synthesis without wire delays or clock
   uncertainty, so layout will take some of the margin.
 - The tile is far larger than the architecture's estimate of about 30,000
-  cells for a radix-16 tile: 209,000 cells measured at radix 16. At radix 64
+  cells for a radix-16 tile (209,000, see above). At radix 64
   the switch alone is 121,000 cells, mostly sideband and head registers of
   the row buffers.
 - Verilator `-Wall` runs on the radix-64 tile and the radix-4 router rather

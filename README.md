@@ -147,8 +147,8 @@ reports them without failing:
   port stays not ready until software sets and clears its port reset. The
   fix needs a change of the session rule and is not made. At radix 16 the
   test (not in the list) lost 452 and 749 good packets on the tree before
-  this session's output and ingress fixes, mostly drains at ports that went
-  down, and has not been rerun since.
+  the output and ingress fixes of design review R3-1 and R3-2, mostly drains
+  at ports that went down, and has not been rerun since.
 - `df2x2` `hotspot` seeds 21 and 31, found by the seed sweep: one input gets
   565 flits of the converged output against the test's floor of half its
   fair share (666), or waits 305 cycles against the test's bound of 288. The
@@ -193,9 +193,9 @@ Other known issues:
 - Not all of `make accept` has run on the final tree: the use case tests
   added to `dv/accept.list` (`bad_neighbor`, `stuck_link_down`,
   `adaptive_detour`, `up_balance`) have no radix-64 figure yet. The radix-64
-  figures above were measured on the tree before this session's output and
-  ingress fixes, except `latency`, which gave the same figures on the final
-  tree. The radix-64 stuck-output figure (273 cycles) was seen by APB
+  figures above were measured on the tree before the output and ingress
+  fixes of design review R3-1 and R3-2, except `latency`, which gave the
+  same figures on the final tree. The radix-64 stuck-output figure (273 cycles) was seen by APB
   polling, before the test moved to `irq_o`.
 - `make pnr` has laid out two of the radix-16 tile's blocks (congestion and
   port CSR), both in the dragonfly build. The partition comes from one

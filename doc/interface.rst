@@ -210,36 +210,53 @@ A session starts when ``link_up_i`` is seen high while ``ready_o`` is high, and
 ends when ``link_up_i`` falls or port reset is set. The link layer must bring
 a link up only while both ends are ready, and take it down when either end
 drops ready. ``ready_o`` rises when the router is out of reset, the port is
-not in port reset, its input buffer holds nothing of the previous session,
-and no packet that the tx began to discard in port reset is still in the
-middle. Once high, it stays high until port reset is set or a session that
-has started ends. A watchdog drain that starts while the link is down does not
-take it away. At the end of a session ``ready_o`` falls two cycles after
+not in port reset, and no packet that the tx began to discard in port reset is
+still in the middle. After a port reset it also waits until the input buffer
+is empty. It does not wait for packets of an earlier session to leave the
+buffer, because the credits of a new session are advertised (see below). Once
+high, it stays high until port reset is set or a session that has started
+ends. A watchdog drain that starts while the link is down does not take it
+away. At the end of a session ``ready_o`` falls two cycles after
 ``link_up_i`` and stays low for at least one cycle, even with an empty buffer.
+
+A session starts with every credit held by the downstream. The upstream's tx
+sets the outstanding count of every VC to its reserve, and that of VC 0 to its
+reserve plus the shared pool, as if the downstream buffer were full. The
+downstream's rx owes those 256 credits back and returns them as the buffer
+allows:
+
+* The buffer's residue is the set of slots held at the start of the session by
+  packets of earlier sessions. An owed credit is returned only while the owed
+  credits not yet returned outnumber the residue, so the upstream never counts
+  a residue slot as free.
+* At the start of a session every free slot pays one owed credit, and later
+  every residue slot pays one as it is freed.
+* The reserves of VCs 1 to 7 are paid first, round robin, then VC 0's reserve
+  and shared pool. So whatever the residue holds back is owed on VC 0.
+* An owed credit is returned like any other, coalesced with the credits
+  pending on its VC.
+
+The rx keeps the upstream's view of its buffer by VC. A VC's count starts at
+what it owes on that VC, rises by each flit written in the session and falls
+by each owed credit returned and by each slot of the session freed. The
+reserve and shared pool below apply to these counts, not to where the residue
+sits. The counts fall back to zero once the residue is gone and every credit
+of the session is returned.
 
 Within a session the credits are exact:
 
 * Every flit received on any VC is credited back exactly once, when its slot
   is freed or, for a flit that is dropped, when it is dropped.
 * A flit that finds no reserved or shared slot for its VC is an overrun. It is
-  dropped and not credited.
+  dropped and not credited. A flit sent before its credit was advertised is an
+  overrun in the same way.
 * Credits are returned as (VC, count) pairs, at most one per cycle, with a
   count of 1 to 15. Credits pending for several VCs are sent round robin.
 
-At the end of a session the rx drops its pending credits, discards every open
-packet (one link-down count each) and lets released packets drain through the
-router without credit. ``ready_o`` rises again when the buffer is empty. Flits
-received outside a session are ignored.
-
-A released packet of the port's own input can wait in a row buffer VC behind
-packets for the port's own output, which cannot move while its link is down.
-``ready_o`` then rises only after the stuck-output watchdog has drained that
-output, which takes up to ``WDOG_TIMEOUT`` plus the drain of the waiting
-packets. With ``WDOG_TIMEOUT`` at 0 nothing drains the output, so the port
-stays not ready. Software recovers such a port by setting port reset, which
-discards the packets waiting for its output, and clearing it again. Note that
-the packets waiting for the output are lost in both cases, even when the
-outage itself is short.
+At the end of a session the rx drops its pending credits and the credits it
+still owes, discards every open packet (one link-down count each) and lets
+released packets drain through the router without credit. Their slots become
+the residue of the next session. Flits received outside a session are ignored.
 
 Transmit
 --------
@@ -279,7 +296,9 @@ counted once as tx link down. A packet that had started but sent nothing is
 not lost. It starts again in the next session against the new credits for its
 whole length, before any other packet starts. Such a packet and the packets
 that had not started wait for the link, and the watchdog drains them if the
-link stays down. At link-up the tx credit state returns to its reset values.
+link stays down. At link-up every VC's outstanding count is set to the
+``DS_CREDITS`` reserve, and VC 0's to the reserve plus the shared pool, so
+nothing starts before the downstream's advertisement.
 ``TX_FLITS`` and ``TX_PKTS`` count what actually left at the pins.
 
 Stuck-output watchdog
@@ -289,7 +308,10 @@ Each output VC has a progress timer. It runs while the VC has credits
 outstanding or a packet waiting for it, including while the link is down. It
 restarts on every credit return on that VC, and on a return on any VC of the
 port while the VC has nothing outstanding, because such a VC waits only for
-the shared pool. After ``WDOG_TIMEOUT`` cycles without progress the VC enters
+the shared pool. Credits that the downstream still owes from its
+advertisement count as outstanding, so a downstream whose residue stays for
+``WDOG_TIMEOUT`` cycles puts VC 0 in drain. After ``WDOG_TIMEOUT`` cycles
+without progress the VC enters
 drain, shown in ``STATUS`` bits 15:8. While a VC drains:
 
 * A packet that had started is still sent, because its credits are taken.

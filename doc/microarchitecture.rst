@@ -108,13 +108,24 @@ legal is credited on the VC number it arrived on, because a neighbor built
 like this router has debited that VC. Only overrun flits go uncredited.
 
 ``ready_o`` follows the session. Outside a session it rises when the port is
-out of port reset, the buffer is empty, the ingress holds no packet and no
-packet that the tx began to discard in port reset is still in the middle. Once
-the link is up it stays high until
-the session ends. A new session starts only after ``link_up_i`` has been seen
-low since the previous one ended. A port reset during a session ends it, and
-its open packets count as link down. A credit is owed for a freed slot only
-when the session is active in the cycle of the free.
+out of port reset and no packet that the tx began to discard in port reset is
+still in the middle. After a port reset it also waits for an empty buffer and
+an idle ingress. Once the link is up it stays high until the session ends. A
+new session starts only after ``link_up_i`` has been seen low since the
+previous one ended. A port reset during a session ends it, and its open
+packets count as link down.
+
+The accounting counts the upstream's view, not the slots. At session start
+every VC's count is loaded with what the rx owes on it (9 on each VC, and 184
+more on VC 0), and the input buffer copies its ownership bitmap into a residue
+bitmap. A free reports whether its slot was residue. A free of a session slot
+lowers its VC's count and owes a credit as before. A residue free, and each
+slot free at session start, adds one to a payable count, and the credit
+return pays owed credits from it (VCs 1 to 7 first, round robin, then VC 0),
+up to 15 at a time, lowering the VC's count as it pays. The payable count
+never exceeds the owed credits minus the residue, so a write legal by the
+counts always finds a free slot. A credit is owed for a freed slot only when
+the session is active in the cycle of the free.
 
 Route results come back a fixed number of cycles after their header, in
 order. Several closed packets of one VC can wait for their results, for
@@ -332,9 +343,9 @@ cycle, and credits them internally. Each column-buffer VC counts the flits it
 still owes to a discard, so drain works only at packet boundaries and leaves
 no stub at a column head.
 
-Ending drain at link-up matters when a link stays down longer than the
-timeout. After link-up nothing is outstanding, so no credit could ever come
-back to end it.
+Drain also ends at link-up, because a link that stays down longer than the
+timeout would otherwise keep every VC in drain until the advertisement of the
+new session is paid back.
 
 CSR block and error log
 -----------------------

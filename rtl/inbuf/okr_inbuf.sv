@@ -7,7 +7,10 @@ module okr_inbuf #(
     input  okr_pkg::ibuf_wr_t                            wr_i,
     input  okr_pkg::ibuf_rel_t                           rel_i,
     input  okr_pkg::ibuf_disc_t                          disc_i,
-    output okr_pkg::vc_credit_t   [                 1:0] free_o,        // [0] read side, [1] walker
+    input  logic                                         session_start_i,
+    output okr_pkg::vc_credit_t   [                 1:0] free_o,           // [0] read, [1] walker
+    output logic                  [                 1:0] free_residue_o,
+    output logic                  [   okr_pkg::OccW-1:0] residue_count_o,
     output logic                                         empty_o,
     output logic                  [   okr_pkg::OccW-1:0] occupancy_o,
     output logic                  [   okr_pkg::OccW-1:0] free_count_o,
@@ -173,27 +176,66 @@ module okr_inbuf #(
 
   // OWNERSHIP
   logic double_alloc;
+  logic [IbufSlots-1:0] owned_d;
   logic [OccW-1:0] occupancy_q;
+  logic [OccW-1:0] occupancy_d;
   logic [OccW-1:0] free_count;
 
   assign double_alloc = alloc && owned_q[wr_slot];
+
+  always_comb begin
+    owned_d = owned_q;
+    for (int k = 0; k < 2; k++) begin
+      if (free_ok[k]) begin
+        owned_d[free_slot[k]] = 1'b0;
+      end
+    end
+    if (alloc) begin
+      owned_d[wr_slot] = 1'b1;
+    end
+    occupancy_d = occupancy_q + OccW'(alloc) - OccW'(free_ok[0]) - OccW'(free_ok[1]);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owned_q     <= '0;
       occupancy_q <= '0;
     end else begin
-      for (int k = 0; k < 2; k++) begin
-        if (free_ok[k]) begin
-          owned_q[free_slot[k]] <= 1'b0;
-        end
-      end
-      if (alloc) begin
-        owned_q[wr_slot] <= 1'b1;
-      end
-      occupancy_q <= occupancy_q + OccW'(alloc) - OccW'(free_ok[0]) - OccW'(free_ok[1]);
+      owned_q     <= owned_d;
+      occupancy_q <= occupancy_d;
     end
   end
+
+  // RESIDUE
+  // The slots held when a session starts are its residue. A free in the start cycle is
+  // reported as residue, because the slot is already counted free by the next session.
+  logic [IbufSlots-1:0] residue_q;
+  logic [OccW-1:0] residue_count_q;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      free_residue_o[k] = free_ok[k] && (session_start_i || residue_q[free_slot[k]]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      residue_q       <= '0;
+      residue_count_q <= '0;
+    end else if (session_start_i) begin
+      residue_q       <= owned_d;
+      residue_count_q <= occupancy_d;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (free_ok[k]) begin
+          residue_q[free_slot[k]] <= 1'b0;
+        end
+      end
+      residue_count_q <= residue_count_q - OccW'(free_residue_o[0]) - OccW'(free_residue_o[1]);
+    end
+  end
+
+  assign residue_count_o = residue_count_q;
 
   always_comb begin
     free_count = '0;
@@ -574,6 +616,10 @@ module okr_inbuf #(
   `OKR_ASSERT(read_owned_a, read_go |-> owned_q[rd_slot])
   `OKR_ASSERT(occupancy_sum_a, 32'(occupancy_q) + 32'(free_count) == IbufSlots)
   `OKR_ASSERT(occupancy_bitmap_a, 32'(occupancy_q) == $countones(owned_q))
+
+  // Residue
+  `OKR_ASSERT(residue_owned_a, (residue_q & ~owned_q) == '0)
+  `OKR_ASSERT(residue_count_a, 32'(residue_count_q) == $countones(residue_q))
 
   // Write side
   `OKR_ASSERT(write_has_slot_a, wr_i.valid |-> bank_has_free != '0)

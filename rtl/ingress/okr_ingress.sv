@@ -18,9 +18,12 @@ module okr_ingress
     output ibuf_rel_t                rel_o,
     output ibuf_disc_t               disc_o,
     input  vc_credit_t   [      1:0] free_i,
+    input  logic         [      1:0] free_residue_i,
+    input  logic         [ OccW-1:0] residue_count_i,
     input  logic                     ibuf_empty_i,
     input  logic                     tx_discard_busy_i,
     output logic                     rx_session_o,
+    output logic                     session_start_o,
     output port_events_t             events_o,
     output err_rec_t                 err_o
 );
@@ -81,6 +84,7 @@ module okr_ingress
   logic armed_q;
   logic ready_q;
   logic ready_d;
+  logic reset_wait_q;
   logic order_busy;
 
   assign session_start = armed_q && link_up_q && ready_q && !cfg_i.port_reset;
@@ -90,14 +94,17 @@ module okr_ingress
   // Ready rises outside a session only from the cycle after the session ends, when a tx
   // discard started by the link-down is visible. It then holds until a session or port reset,
   // because a watchdog drain that starts later discards whole packets and leaves no stub.
+  // Packets left by an earlier session are advertised around, so only a port reset waits
+  // for the buffer and the checker to empty.
   assign ready_d = !cfg_i.port_reset && (session_now || (!session_q && (ready_q ||
-                   (ibuf_empty_i && !tx_discard_busy_i && !order_busy))));
+                   (!tx_discard_busy_i && (!reset_wait_q || (ibuf_empty_i && !order_busy))))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      session_q <= 1'b0;
-      armed_q   <= 1'b0;
-      ready_q   <= 1'b0;
+      session_q    <= 1'b0;
+      armed_q      <= 1'b0;
+      ready_q      <= 1'b0;
+      reset_wait_q <= 1'b1;
     end else begin
       session_q <= session_now;
       ready_q   <= ready_d;
@@ -106,11 +113,17 @@ module okr_ingress
       end else if (!link_up_q) begin
         armed_q <= 1'b1;
       end
+      if (cfg_i.port_reset) begin
+        reset_wait_q <= 1'b1;
+      end else if (ready_q) begin
+        reset_wait_q <= 1'b0;
+      end
     end
   end
 
   assign ready_o = ready_q;
   assign rx_session_o = session_q;
+  assign session_start_o = session_start;
 
   // LEGAL VCS
   logic [NumVcs-1:0] role_vcs;
@@ -358,26 +371,35 @@ module okr_ingress
   logic acct_empty;
   vc_credit_t drop_credit;
 
+  link_credit_t pay;
+
   okr_rx_acct u_acct (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wr_valid_i  (write),
-      .wr_vc_i     (rx_vc_q),
-      .free_i      (free_i),
-      .slot_avail_o(slot_avail),
-      .empty_o     (acct_empty)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .session_i     (session_now),
+      .wr_valid_i    (write),
+      .wr_vc_i       (rx_vc_q),
+      .free_i        (free_i),
+      .free_residue_i(free_residue_i),
+      .pay_i         (pay),
+      .slot_avail_o  (slot_avail),
+      .empty_o       (acct_empty)
   );
 
   assign drop_credit.valid = active && !write && slot_avail[rx_vc_q];
   assign drop_credit.vc = rx_vc_q;
 
   okr_rx_credit u_credit (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .session_i(session_now),
-      .drop_i   (drop_credit),
-      .free_i   (free_i),
-      .credit_o (rx_credit_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .session_i      (session_now),
+      .start_i        (session_start),
+      .drop_i         (drop_credit),
+      .free_i         (free_i),
+      .free_residue_i (free_residue_i),
+      .residue_count_i(residue_count_i),
+      .pay_o          (pay),
+      .credit_o       (rx_credit_o)
   );
 
   // EVENTS
@@ -463,14 +485,23 @@ module okr_ingress
                         cfg_i.drain_clear};
 
   // ASSERTIONS
+`ifndef OKR_NO_ASSERT
+  // Empty buffer and every owed credit paid, so the counts have nothing left to hold.
+  logic settled;
+  assign settled = session_now && ibuf_empty_i && u_credit.owed_q == '0;
+`endif
+
   `OKR_ASSERT(write_in_session_a, wr_o.valid |-> session_now)
   `OKR_ASSERT(no_credit_outside_session_a, rx_credit_o.valid |-> rx_session_o)
   `OKR_ASSERT(route_req_on_header_a, route_req_o.valid |-> wr_o.valid && wr_o.first)
   `OKR_ASSERT(disc_rec_kept_a, disc_rec.valid |-> push_disc_rec)
   `OKR_ASSERT(ready_not_in_port_reset_a, ready_o |-> !$past(cfg_i.port_reset))
   `OKR_ASSERT(ready_holds_a, ready_q && !session_q && !cfg_i.port_reset |=> ready_q)
-  `OKR_ASSERT(idle_when_ready_outside_session_a,
-              ready_o && !session_q && !link_up_q |-> acct_empty && !order_busy)
+  `OKR_ASSERT(idle_after_port_reset_a,
+              reset_wait_q && ready_d && !session_now |-> ibuf_empty_i && !order_busy)
+  `OKR_ASSERT(ready_low_after_session_a, session_end |=> !ready_q)
+  `OKR_ASSERT(nothing_free_at_start_a, session_start |-> slot_avail == '0)
+  `OKR_ASSERT(counts_idle_a, settled && $past(settled) |-> acct_empty)
   `OKR_ASSERT_KNOWN(ready_known_a, ready_o)
   `OKR_ASSERT_KNOWN(credit_valid_known_a, rx_credit_o.valid)
   `OKR_ASSERT_KNOWN(wr_valid_known_a, wr_o.valid)

@@ -1,37 +1,142 @@
-// Coalesced rx credit return: per-VC pending counts, one (VC, count) sent per cycle.
+// Rx credit return: owed credits of the session, pending counts by VC, one (VC, count) per cycle.
 module okr_rx_credit
   import okr_pkg::*;
 (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               session_i,  // rx session active this cycle
-    input  vc_credit_t         drop_i,     // dropped flit that is credited
-    input  vc_credit_t   [1:0] free_i,     // slots freed by the input buffer
-    output link_credit_t       credit_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    session_i,        // rx session active this cycle
+    input  logic                    start_i,          // and it starts in this cycle
+    input  vc_credit_t              drop_i,           // dropped flit that is credited
+    input  vc_credit_t   [     1:0] free_i,           // slots freed by the input buffer
+    input  logic         [     1:0] free_residue_i,
+    input  logic         [OccW-1:0] residue_count_i,
+    output link_credit_t            pay_o,            // owed credits paid, to the accounting
+    output link_credit_t            credit_o
 );
 
   `include "okr_assert.svh"
 
   localparam int unsigned PendW = 8;
+  localparam int unsigned OwedW = 8;
   localparam logic [PendW-1:0] PendMax = '1;
   localparam logic [CreditCntW-1:0] CountMax = '1;
+  localparam logic [OwedW-1:0] OwedReserve = OwedW'(VcReserve);
+  localparam logic [OwedW-1:0] OwedFirst = OwedW'(VcReserve + SharedSlots);
 
-  logic [NumVcs-1:0][PendW-1:0] pending_q;
-  logic [NumVcs-1:0][PendW-1:0] pending_d;
-  logic [NumVcs-1:0][1:0] inc;
-  logic [NumVcs-1:0] has_pending;
-  logic [NumVcs-1:0] grant;
-  logic grant_valid;
-  logic [VcW-1:0] send_vc;
-  logic [PendW-1:0] send_pending;
-  logic [CreditCntW-1:0] send_count;
-  link_credit_t credit_d;
-  link_credit_t credit_q;
+  // OWED CREDITS
+  // Outside a session every VC owes its full advertisement, so a session starts owing it.
+  // The payable count is loaded in the cycle after the start, once the residue count of
+  // the input buffer holds the slots taken at the start.
+  logic [NumVcs-1:0][OwedW-1:0] owed_q;
+  logic [NumVcs-1:0][OwedW-1:0] owed_d;
+  logic [OccW-1:0] payable_q;
+  logic [OccW-1:0] payable_d;
+  logic load_q;
+  logic [1:0] residue_frees;
+
+  function automatic logic [OwedW-1:0] owed_at_start(int unsigned vc);
+    return (vc == 0) ? OwedFirst : OwedReserve;
+  endfunction
+
+  assign residue_frees = 2'(free_residue_i[0]) + 2'(free_residue_i[1]);
+
+  // PAY ORDER
+  // VCs 1 to 7 are paid round robin before VC 0, so the residue holds back only VC 0.
+  logic [NumVcs-2:0] pay_req;
+  logic [NumVcs-2:0] pay_grant;
+  logic pay_req_any;
+  logic pay_valid;
+  logic [VcW-1:0] pay_vc;
+  logic [OwedW-1:0] pay_owed;
+  logic [CreditCntW-1:0] pay_count;
+  link_credit_t pay_q;
+
+  always_comb begin
+    for (int v = 1; v < NumVcs; v++) begin
+      pay_req[v-1] = (owed_q[v] != '0);
+    end
+  end
+
+  okr_rr_arb #(
+      .N(NumVcs - 1)
+  ) u_pay_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (pay_req),
+      .advance_i(pay_valid),
+      .grant_o  (pay_grant),
+      .valid_o  (pay_req_any)
+  );
+
+  always_comb begin
+    pay_vc = '0;
+    if (pay_req_any) begin
+      for (int v = 1; v < NumVcs; v++) begin
+        if (pay_grant[v-1]) begin
+          pay_vc = VcW'(v);
+        end
+      end
+    end
+    pay_owed  = owed_q[pay_vc];
+    pay_valid = session_i && (payable_q != '0) && (pay_owed != '0);
+
+    pay_count = CountMax;
+    if (pay_owed < OwedW'(pay_count)) begin
+      pay_count = CreditCntW'(pay_owed);
+    end
+    if (payable_q < OccW'(pay_count)) begin
+      pay_count = CreditCntW'(payable_q);
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      owed_d[v] = owed_q[v];
+      if (!session_i) begin
+        owed_d[v] = owed_at_start(v);
+      end else if (pay_valid && pay_vc == VcW'(v)) begin
+        owed_d[v] = owed_q[v] - OwedW'(pay_count);
+      end
+    end
+
+    if (!session_i || start_i) begin
+      payable_d = '0;
+    end else if (load_q) begin
+      payable_d = OccW'(IbufSlots) - residue_count_i + OccW'(residue_frees);
+    end else begin
+      payable_d = payable_q + OccW'(residue_frees) - (pay_valid ? OccW'(pay_count) : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        owed_q[v] <= owed_at_start(v);
+      end
+      payable_q <= '0;
+      load_q    <= 1'b0;
+      pay_q     <= '0;
+    end else begin
+      owed_q    <= owed_d;
+      payable_q <= payable_d;
+      load_q    <= session_i && start_i;
+      pay_q     <= '0;
+      if (pay_valid) begin
+        pay_q.valid <= 1'b1;
+        pay_q.vc    <= pay_vc;
+        pay_q.count <= pay_count;
+      end
+    end
+  end
+
+  assign pay_o = session_i ? pay_q : '0;
 
   // INCREMENTS
   // The drop credit comes late in the rx check cycle, so it is registered before the add.
   // A credit that lands one cycle after the session ends is dropped with the rest.
   vc_credit_t drop_q;
+  logic [NumVcs-1:0][CreditCntW:0] inc;
+  logic [NumVcs-1:0] has_pending;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -43,14 +148,34 @@ module okr_rx_credit
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      inc[v] = 2'(drop_q.valid && drop_q.vc == VcW'(v)) +
-               2'(free_i[0].valid && free_i[0].vc == VcW'(v)) +
-               2'(free_i[1].valid && free_i[1].vc == VcW'(v));
-      has_pending[v] = (pending_q[v] != '0);
+      inc[v] = (CreditCntW + 1)'(drop_q.valid && drop_q.vc == VcW'(v)) +
+               (CreditCntW + 1)'(free_i[0].valid && !free_residue_i[0] &&
+                                 free_i[0].vc == VcW'(v)) +
+               (CreditCntW + 1)'(free_i[1].valid && !free_residue_i[1] &&
+                                 free_i[1].vc == VcW'(v));
+      if (pay_o.valid && pay_o.vc == VcW'(v)) begin
+        inc[v] = inc[v] + (CreditCntW + 1)'(pay_o.count);
+      end
     end
   end
 
   // VC SELECTION
+  logic [NumVcs-1:0][PendW-1:0] pending_q;
+  logic [NumVcs-1:0][PendW-1:0] pending_d;
+  logic [NumVcs-1:0] grant;
+  logic grant_valid;
+  logic [VcW-1:0] send_vc;
+  logic [PendW-1:0] send_pending;
+  logic [CreditCntW-1:0] send_count;
+  link_credit_t credit_d;
+  link_credit_t credit_q;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      has_pending[v] = (pending_q[v] != '0);
+    end
+  end
+
   okr_rr_arb #(
       .N(NumVcs)
   ) u_arb (
@@ -116,11 +241,31 @@ module okr_rx_credit
 
   // ASSERTIONS
 `ifndef OKR_NO_ASSERT
+  logic [OccW:0] owed_total;
+  logic [OccW:0] held_back;  // payable plus residue
+  always_comb begin
+    held_back  = (OccW + 1)'(payable_q) + (OccW + 1)'(residue_count_i);
+    owed_total = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      owed_total = owed_total + (OccW + 1)'(owed_q[v]);
+    end
+  end
+
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc_checks
     `OKR_ASSERT(pending_no_saturation_a,
                 session_i |-> {1'b0, pending_q[v]} + (PendW + 1)'(inc[v]) <= (PendW + 1)'(PendMax))
+    `OKR_ASSERT(owed_bound_a, owed_q[v] <= owed_at_start(v))
+  end
+  for (genvar v = 1; v < NumVcs; v++) begin : g_order_checks
+    `OKR_ASSERT(reserves_paid_first_a, pay_valid && pay_vc == '0 |-> owed_q[v] == '0)
   end
   `OKR_ASSERT(credit_count_nonzero_a, credit_o.valid |-> credit_o.count != '0)
+  `OKR_ASSERT(pay_count_nonzero_a, pay_valid |-> pay_count != '0)
+  `OKR_ASSERT(payable_within_owed_a, session_i && !load_q |-> held_back <= owed_total)
+  `OKR_ASSERT(owed_is_payable_plus_residue_a,
+              session_i && !load_q && !start_i |-> held_back == owed_total)
+  `OKR_ASSERT(residue_frees_in_session_a,
+              session_i && !start_i |-> 32'(residue_frees) <= 32'(residue_count_i))
 `endif
 
 endmodule

@@ -100,9 +100,12 @@ module okr_tile
   ibuf_rel_t ibuf_rel;
   ibuf_disc_t ibuf_disc;
   vc_credit_t [1:0] ibuf_free;
+  logic [1:0] ibuf_free_residue;
+  logic [OccW-1:0] ibuf_residue_count;
   logic ibuf_empty;
   logic tx_discard_busy;
   logic rx_session;
+  logic rx_session_start;
 
   okr_ingress #(
       .Build(Build)
@@ -121,9 +124,12 @@ module okr_tile
       .rel_o            (ibuf_rel),
       .disc_o           (ibuf_disc),
       .free_i           (ibuf_free),
+      .free_residue_i   (ibuf_free_residue),
+      .residue_count_i  (ibuf_residue_count),
       .ibuf_empty_i     (ibuf_empty),
       .tx_discard_busy_i(tx_discard_busy),
       .rx_session_o     (rx_session),
+      .session_start_o  (rx_session_start),
       .events_o         (ingress_events),
       .err_o            (ingress_err)
   );
@@ -135,20 +141,23 @@ module okr_tile
   okr_inbuf #(
       .NumCols(NumCols)
   ) u_inbuf (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wr_i        (ibuf_wr),
-      .rel_i       (ibuf_rel),
-      .disc_i      (ibuf_disc),
-      .free_o      (ibuf_free),
-      .empty_o     (ibuf_empty),
-      .occupancy_o (ibuf_occupancy),
-      .free_count_o(ibuf_free_count),
-      .row_o       (row_o),
-      .row_credit_i(row_credit_i),
-      .cfg_i       (cfg),
-      .events_o    (inbuf_events),
-      .err_o       (inbuf_err)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_i           (ibuf_wr),
+      .rel_i          (ibuf_rel),
+      .disc_i         (ibuf_disc),
+      .session_start_i(rx_session_start),
+      .free_o         (ibuf_free),
+      .free_residue_o (ibuf_free_residue),
+      .residue_count_o(ibuf_residue_count),
+      .empty_o        (ibuf_empty),
+      .occupancy_o    (ibuf_occupancy),
+      .free_count_o   (ibuf_free_count),
+      .row_o          (row_o),
+      .row_credit_i   (row_credit_i),
+      .cfg_i          (cfg),
+      .events_o       (inbuf_events),
+      .err_o          (inbuf_err)
   );
 
   // ROUTE UNIT

@@ -231,8 +231,12 @@ allows:
   a residue slot as free.
 * At the start of a session every free slot pays one owed credit, and later
   every residue slot pays one as it is freed.
-* The reserves of VCs 1 to 7 are paid first, round robin, then VC 0's reserve
-  and shared pool. So whatever the residue holds back is owed on VC 0.
+* Owed credits are paid in a fixed order: the reserve of VC 0 (9 credits),
+  the reserves of VCs 1 to 7 in turn (9 each), then the shared pool on VC 0.
+  A payment covers at most 15 credits of one VC and never more than is
+  payable. A residue of up to 184 slots therefore holds back only credits of
+  VC 0's shared pool, and a larger one also holds back the reserves at the end
+  of the order.
 * An owed credit is returned like any other, coalesced with the credits
   pending on its VC.
 
@@ -304,15 +308,17 @@ nothing starts before the downstream's advertisement.
 Stuck-output watchdog
 ---------------------
 
-Each output VC has a progress timer. It runs while the VC has credits
-outstanding or a packet waiting for it, including while the link is down. It
-restarts on every credit return on that VC, and on a return on any VC of the
-port while the VC has nothing outstanding, because such a VC waits only for
-the shared pool. Credits that the downstream still owes from its
-advertisement count as outstanding, so a downstream whose residue stays for
-``WDOG_TIMEOUT`` cycles puts VC 0 in drain. After ``WDOG_TIMEOUT`` cycles
-without progress the VC enters
-drain, shown in ``STATUS`` bits 15:8. While a VC drains:
+Each output VC has a progress timer. It runs while the VC has credits taken
+by its packets and not yet returned, or a packet waiting for it, including
+while the link is down. A credit return pays for the credits taken by the
+VC's packets first and then for what the downstream still owes from its
+advertisement, so owed credits alone never run the timer. The timer restarts
+on every credit return on that VC, and on a return on any VC of the port
+while the VC has no credit taken by its packets outstanding,
+because such a VC waits only for the shared pool. After ``WDOG_TIMEOUT``
+cycles without progress the VC enters drain, shown in ``STATUS`` bits 15:8. A
+nonzero ``WDOG_TIMEOUT`` below 64 can drain a VC at link-up before the
+advertisement pays its reserve. While a VC drains:
 
 * A packet that had started is still sent, because its credits are taken.
 * Every packet of that VC that had not started is discarded whole and counted

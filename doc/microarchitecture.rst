@@ -121,8 +121,9 @@ more on VC 0), and the input buffer copies its ownership bitmap into a residue
 bitmap. A free reports whether its slot was residue. A free of a session slot
 lowers its VC's count and owes a credit as before. A residue free, and each
 slot free at session start, adds one to a payable count, and the credit
-return pays owed credits from it (VCs 1 to 7 first, round robin, then VC 0),
-up to 15 at a time, lowering the VC's count as it pays. The payable count
+return pays owed credits from it in the order of the interface document (the
+reserves of VC 0 to 7, then VC 0's shared pool), up to 15 at a time, lowering
+the VC's count as it pays. The payable count
 never exceeds the owed credits minus the residue, so a write legal by the
 counts always finds a free slot. A credit is owed for a freed slot only when
 the session is active in the cycle of the free.

@@ -41,48 +41,40 @@ module okr_rx_credit
   assign residue_frees = 2'(free_residue_i[0]) + 2'(free_residue_i[1]);
 
   // PAY ORDER
-  // VCs 1 to 7 are paid round robin before VC 0, so the residue holds back only VC 0.
-  logic [NumVcs-2:0] pay_req;
-  logic [NumVcs-2:0] pay_grant;
-  logic pay_req_any;
+  // VC 0's reserve, the reserves of VCs 1 to 7, then VC 0's shared pool. A residue of up
+  // to the shared pool therefore holds back only VC 0.
+  logic reserve_first;
+  logic [NumVcs-1:0] reserve_owed;
   logic pay_valid;
   logic [VcW-1:0] pay_vc;
-  logic [OwedW-1:0] pay_owed;
+  logic [OwedW-1:0] pay_left;
   logic [CreditCntW-1:0] pay_count;
   link_credit_t pay_q;
 
   always_comb begin
+    reserve_first   = (owed_q[0] > OwedFirst - OwedReserve);
+    reserve_owed[0] = reserve_first;
     for (int v = 1; v < NumVcs; v++) begin
-      pay_req[v-1] = (owed_q[v] != '0);
+      reserve_owed[v] = (owed_q[v] != '0);
     end
-  end
 
-  okr_rr_arb #(
-      .N(NumVcs - 1)
-  ) u_pay_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (pay_req),
-      .advance_i(pay_valid),
-      .grant_o  (pay_grant),
-      .valid_o  (pay_req_any)
-  );
-
-  always_comb begin
-    pay_vc = '0;
-    if (pay_req_any) begin
-      for (int v = 1; v < NumVcs; v++) begin
-        if (pay_grant[v-1]) begin
-          pay_vc = VcW'(v);
+    pay_vc   = '0;
+    pay_left = owed_q[0];
+    if (reserve_first) begin
+      pay_left = owed_q[0] - (OwedFirst - OwedReserve);
+    end else begin
+      for (int v = NumVcs - 1; v >= 1; v--) begin
+        if (reserve_owed[v]) begin
+          pay_vc   = VcW'(v);
+          pay_left = owed_q[v];
         end
       end
     end
-    pay_owed  = owed_q[pay_vc];
-    pay_valid = session_i && (payable_q != '0) && (pay_owed != '0);
+    pay_valid = session_i && (payable_q != '0) && (pay_left != '0);
 
     pay_count = CountMax;
-    if (pay_owed < OwedW'(pay_count)) begin
-      pay_count = CreditCntW'(pay_owed);
+    if (pay_left < OwedW'(pay_count)) begin
+      pay_count = CreditCntW'(pay_left);
     end
     if (payable_q < OccW'(pay_count)) begin
       pay_count = CreditCntW'(payable_q);
@@ -256,9 +248,10 @@ module okr_rx_credit
                 session_i |-> {1'b0, pending_q[v]} + (PendW + 1)'(inc[v]) <= (PendW + 1)'(PendMax))
     `OKR_ASSERT(owed_bound_a, owed_q[v] <= owed_at_start(v))
   end
-  for (genvar v = 1; v < NumVcs; v++) begin : g_order_checks
-    `OKR_ASSERT(reserves_paid_first_a, pay_valid && pay_vc == '0 |-> owed_q[v] == '0)
-  end
+  `OKR_ASSERT(reserves_paid_first_a,
+              pay_valid && pay_vc == '0 && !reserve_first |-> reserve_owed == '0)
+  `OKR_ASSERT(pay_within_segment_a,
+              pay_valid && pay_vc == '0 && reserve_first |-> OwedW'(pay_count) <= OwedReserve)
   `OKR_ASSERT(credit_count_nonzero_a, credit_o.valid |-> credit_o.count != '0)
   `OKR_ASSERT(pay_count_nonzero_a, pay_valid |-> pay_count != '0)
   `OKR_ASSERT(payable_within_owed_a, session_i && !load_q |-> held_back <= owed_total)

@@ -110,23 +110,35 @@ like this router has debited that VC. Only overrun flits go uncredited.
 ``ready_o`` follows the session. Outside a session it rises when the port is
 out of port reset and no packet that the tx began to discard in port reset is
 still in the middle. After a port reset it also waits for an empty buffer and
-an idle ingress. Once the link is up it stays high until the session ends. A
-new session starts only after ``link_up_i`` has been seen low since the
-previous one ended. A port reset during a session ends it, and its open
-packets count as link down.
+an idle ingress. Once the link is up it stays high until the session ends.
+After a session end it is low for one cycle and rises again whatever the
+buffer still holds. A new session starts only after ``link_up_i`` has been
+seen low since the previous one ended. A port reset during a session ends it,
+and its open packets count as link down.
 
-The accounting counts the upstream's view, not the slots. At session start
-every VC's count is loaded with what the rx owes on it (9 on each VC, and 184
-more on VC 0), and the input buffer copies its ownership bitmap into a residue
-bitmap. A free reports whether its slot was residue. A free of a session slot
-lowers its VC's count and owes a credit as before. A residue free, and each
-slot free at session start, adds one to a payable count, and the credit
-return pays owed credits from it in the order of the interface document (the
-reserves of VC 0 to 7, then VC 0's shared pool), up to 15 at a time, lowering
-the VC's count as it pays. The payable count
-never exceeds the owed credits minus the residue, so a write legal by the
-counts always finds a free slot. A credit is owed for a freed slot only when
-the session is active in the cycle of the free.
+The accounting counts the upstream's view, not the slots. Outside a session
+every VC's count sits at what a new session owes on it (9 on each VC, and 184
+more on VC 0), so no flit finds a slot in the cycle a session starts. In a
+session a VC's count rises by each flit written and falls by each session slot
+freed and each owed credit paid. Frees reach the counts one cycle late, which
+keeps the shared-pool sum off the free path. The count only stays high for one
+more cycle, and the credit for the slot leaves later than that. The pool is
+recomputed each cycle from the per-VC counts, and a write adds one to it when
+its VC's reserve is already used.
+
+A free of a session slot owes a credit on its VC. A free of a residue slot
+owes nothing and adds one to a payable count instead. The payable count is
+loaded in the cycle after the start with the slots that were free at the
+start (256 minus the input buffer's residue count). From then on it equals
+the owed credits minus the residue, so a write legal by the counts always
+finds a free slot. Each cycle the credit return pays the next owed credits in
+the order of the interface document, up to 15 of one VC and never more than
+is payable, and lowers the owed count and the VC's count by the same amount.
+A payment joins the pending credits of its VC. The first owed credits leave
+at ``rx_credit_o`` six cycles after ``link_up_i`` rises. A credit is owed for
+a freed slot only when the session is active in the cycle of the free. At the
+end of a session the pending, owed and payable counts return to their idle
+values.
 
 Route results come back a fixed number of cycles after their header, in
 order. Several closed packets of one VC can wait for their results, for
@@ -147,6 +159,14 @@ Each bank has a free list, and an ownership bitmap covers all 256 slots.
 Allocating an owned slot or freeing a free one is logged with the slot number.
 A buffer that stays idle for ``LEAK_TIMEOUT`` cycles with slots still owned
 reports a leak.
+
+When a session starts, the buffer copies its ownership bitmap, as it stands
+after that cycle's frees, into a residue bitmap, and loads a residue count
+with the slots it holds. Every free reports whether its slot was residue and
+clears the slot's residue bit, so a residue slot that is freed and written
+again belongs to the new session. A free in the start cycle itself is
+reported as residue, because the new session already counts that slot as
+free.
 
 The leak check counts idle cycles, in which nothing is written, read,
 released, discarded or walked and no released packet waits in a queue. A

@@ -176,24 +176,26 @@ module okr_inbuf #(
 
   // OWNERSHIP
   logic double_alloc;
+  logic [IbufSlots-1:0] kept;  // owned after this cycle's frees
   logic [IbufSlots-1:0] owned_d;
   logic [OccW-1:0] occupancy_q;
-  logic [OccW-1:0] occupancy_d;
+  logic [OccW-1:0] occupancy_kept;
   logic [OccW-1:0] free_count;
 
   assign double_alloc = alloc && owned_q[wr_slot];
 
   always_comb begin
-    owned_d = owned_q;
+    kept = owned_q;
     for (int k = 0; k < 2; k++) begin
       if (free_ok[k]) begin
-        owned_d[free_slot[k]] = 1'b0;
+        kept[free_slot[k]] = 1'b0;
       end
     end
+    owned_d = kept;
     if (alloc) begin
       owned_d[wr_slot] = 1'b1;
     end
-    occupancy_d = occupancy_q + OccW'(alloc) - OccW'(free_ok[0]) - OccW'(free_ok[1]);
+    occupancy_kept = occupancy_q - OccW'(free_ok[0]) - OccW'(free_ok[1]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -202,13 +204,14 @@ module okr_inbuf #(
       occupancy_q <= '0;
     end else begin
       owned_q     <= owned_d;
-      occupancy_q <= occupancy_d;
+      occupancy_q <= occupancy_kept + OccW'(alloc);
     end
   end
 
   // RESIDUE
   // The slots held when a session starts are its residue. A free in the start cycle is
   // reported as residue, because the slot is already counted free by the next session.
+  // Nothing is written in that cycle, because no VC has a slot by the counts.
   logic [IbufSlots-1:0] residue_q;
   logic [OccW-1:0] residue_count_q;
 
@@ -223,8 +226,8 @@ module okr_inbuf #(
       residue_q       <= '0;
       residue_count_q <= '0;
     end else if (session_start_i) begin
-      residue_q       <= owned_d;
-      residue_count_q <= occupancy_d;
+      residue_q       <= kept;
+      residue_count_q <= occupancy_kept;
     end else begin
       for (int k = 0; k < 2; k++) begin
         if (free_ok[k]) begin
@@ -620,6 +623,7 @@ module okr_inbuf #(
   // Residue
   `OKR_ASSERT(residue_owned_a, (residue_q & ~owned_q) == '0)
   `OKR_ASSERT(residue_count_a, 32'(residue_count_q) == $countones(residue_q))
+  `OKR_ASSERT(no_write_at_start_a, session_start_i |-> !wr_i.valid)
 
   // Write side
   `OKR_ASSERT(write_has_slot_a, wr_i.valid |-> bank_has_free != '0)

@@ -94,8 +94,8 @@ module okr_ingress
   // Ready rises outside a session only from the cycle after the session ends, when a tx
   // discard started by the link-down is visible. It then holds until a session or port reset,
   // because a watchdog drain that starts later discards whole packets and leaves no stub.
-  // Packets left by an earlier session are advertised around, so only a port reset waits
-  // for the buffer and the checker to empty.
+  // A new session advertises only the slots that are free, so only a port reset waits for
+  // the buffer and the checker to empty.
   assign ready_d = !cfg_i.port_reset && (session_now || (!session_q && (ready_q ||
                    (!tx_discard_busy_i && (!reset_wait_q || (ibuf_empty_i && !order_busy))))));
 
@@ -498,7 +498,7 @@ module okr_ingress
   `OKR_ASSERT(ready_not_in_port_reset_a, ready_o |-> !$past(cfg_i.port_reset))
   `OKR_ASSERT(ready_holds_a, ready_q && !session_q && !cfg_i.port_reset |=> ready_q)
   `OKR_ASSERT(idle_after_port_reset_a,
-              reset_wait_q && ready_d && !session_now |-> ibuf_empty_i && !order_busy)
+              reset_wait_q && !ready_q && ready_d |-> ibuf_empty_i && !order_busy)
   `OKR_ASSERT(ready_low_after_session_a, session_end |=> !ready_q)
   `OKR_ASSERT(nothing_free_at_start_a, session_start |-> slot_avail == '0)
   `OKR_ASSERT(counts_idle_a, settled && $past(settled) |-> acct_empty)

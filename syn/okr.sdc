@@ -54,6 +54,8 @@ okr_delay input $input_min 1250 {route_rsp_i free_i ibuf_empty_i tx_discard_busy
 okr_delay output -10 1250 {route_req_o wr_o rel_o disc_o rx_session_o events_o err_o}
 okr_delay input $input_min 1250 {wr_i rel_i disc_i}
 okr_delay output -10 1250 {free_o empty_o occupancy_o free_count_o}
+okr_delay input $input_min 1250 {free_residue_i residue_count_i session_start_i}
+okr_delay output -10 1250 {free_residue_o residue_count_o session_start_o}
 okr_delay input $input_min 1250 {cong_i req_i tbl_wr_i tbl_rd_i}
 okr_delay output -10 1250 {rsp_o tbl_rd_valid_o tbl_rd_data_o busy_o}
 okr_delay input $input_min 1250 {credits_used_i col_occupancy_i}

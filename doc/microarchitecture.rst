@@ -299,7 +299,10 @@ until the watchdog drained it. The credit unit registers each start and adds it 
 outstanding count a cycle later, which keeps the adders off the allocation
 path. Its figure of available credits is a cycle old and corrected for the
 registered start, so a return in the previous cycle only makes it
-conservative.
+conservative. At link-up the unit loads the outstanding counts with the
+whole downstream buffer and clears the available figure in the same cycle,
+because a figure worked out from the previous session's counts would let a
+packet start before the advertisement.
 
 The link arbiter grants one flit per cycle among the owned VCs with a flit
 ready. The grant reads the column buffer RAM, the flit is selected in the next

@@ -108,8 +108,11 @@ module okr_tx_credit #(
   end
 
   // OUTSTANDING
-  logic [NumVcs-1:0][OutW:0] out_started;
-  logic [NumVcs-1:0][OutW:0] out_next;
+  // At link-up every credit is held by the downstream until its advertisement pays it
+  // back, so each VC is loaded with its reserve and VC 0 also with the shared pool.
+  logic [NumVcs-1:0][  OutW:0] out_started;
+  logic [NumVcs-1:0][  OutW:0] out_next;
+  logic [NumVcs-1:0][OutW-1:0] out_load;
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
@@ -121,6 +124,10 @@ module okr_tx_credit #(
       if (ret_hit[v]) begin
         out_next[v] = out_started[v] - {1'b0, ret_amount};
       end
+      out_load[v] = OutW'(ds_reserve_i);
+      if (v == 0) begin
+        out_load[v] = OutW'(ds_reserve_i) + OutW'(ds_shared_i);
+      end
     end
   end
 
@@ -128,7 +135,7 @@ module okr_tx_credit #(
     if (!rst_ni) begin
       out_q <= '0;
     end else if (reload_i) begin
-      out_q <= '0;
+      out_q <= out_load;
     end else begin
       for (int v = 0; v < NumVcs; v++) begin
         out_q[v] <= out_next[v][OutW-1:0];
@@ -170,8 +177,13 @@ module okr_tx_credit #(
 
   logic [NumVcs-1:0][AvailW-1:0] reserve_q;
 
+  // Clear both at link-up. Otherwise the first cycle of the session would see a figure
+  // worked out from the previous session's counts rather than from the load.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      avail_q   <= '0;
+      reserve_q <= '0;
+    end else if (reload_i) begin
       avail_q   <= '0;
       reserve_q <= '0;
     end else begin
@@ -244,6 +256,19 @@ module okr_tx_credit #(
     end
   end
 
+`ifndef OKR_NO_ASSERT
+  logic [NumVcs-1:0][SumW-1:0] load_expect;
+  logic [  SumW-1:0]           total_expect;
+
+  always_comb begin
+    total_expect = SumW'(ds_shared_i);
+    for (int v = 0; v < NumVcs; v++) begin
+      load_expect[v] = SumW'(ds_reserve_i) + ((v == 0) ? SumW'(ds_shared_i) : '0);
+      total_expect   = total_expect + SumW'(ds_reserve_i);
+    end
+  end
+`endif
+
   `OKR_ASSERT(shared_limit_a, accept_i |-> shared_used <= SumW'(ds_shared_i))
   `OKR_ASSERT(one_start_a, $onehot0(start_grant_i))
   `OKR_ASSERT(start_fits_a, (|start_grant_i) |-> grant_len <= grant_avail)
@@ -251,6 +276,12 @@ module okr_tx_credit #(
   `OKR_ASSERT(reload_idle_a, reload_i |-> !last_valid_q)
   for (genvar v = 0; v < NumVcs; v++) begin : gen_vc_checks
     `OKR_ASSERT(out_range_a, !out_started[v][OutW] && !out_next[v][OutW])
+    `OKR_ASSERT(reload_load_a, reload_i |=> SumW'(out_q[v]) == $past(load_expect[v]))
+    `OKR_ASSERT(reload_held_a, reload_i |=> avail_o[v] == '0)
   end
+
+  // The whole downstream buffer is held right after link-up.
+  `OKR_ASSERT(reload_total_a, reload_i |=> used_sum == $past(total_expect))
+  `OKR_ASSERT(load_range_a, reload_i |-> (total_expect >> OutW) == '0)
 
 endmodule

@@ -213,6 +213,31 @@ module okr_col_buf (
                 claim_any[v] && (starts_q[v] == '0) |-> claim_ptr_q[v] == wr_ptr_q[v])
     `OKR_ASSERT(owed_range_a, owed_q[v] <= OwedW'(2 * MaxPktFlits))
   end
+
+  // DRAIN GRANT BOUND
+  // Cycles that a drain request has been held without a pick. Every cycle with a request
+  // picks one, so a held request waits for at most NumVcs - 1 picks of other VCs.
+  localparam int unsigned DrainBound = NumVcs;
+  localparam int unsigned DrainWaitW = $clog2(DrainBound + 1);
+  logic [NumVcs-1:0][DrainWaitW-1:0] drain_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_wait_q <= '0;
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (!drain_req[v] || drain_claim[v]) begin
+          drain_wait_q[v] <= '0;
+        end else if (drain_wait_q[v] != '1) begin
+          drain_wait_q[v] <= drain_wait_q[v] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar v = 0; v < NumVcs; v++) begin : gen_drain_checks
+    `OKR_ASSERT(drain_bound_a, drain_req[v] |-> 32'(drain_wait_q[v]) < DrainBound)
+  end
 `endif
 
   `OKR_ASSERT(no_overflow_a, col_valid_q |-> count_q[col_side_q.out_vc] != VcDepthW'(VcDepth))

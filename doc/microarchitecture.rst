@@ -350,6 +350,57 @@ Drain also ends at link-up, because a link that stays down longer than the
 timeout would otherwise keep every VC in drain until the advertisement of the
 new session is paid back.
 
+Grant bounds
+------------
+
+Every arbiter of the switch and the output grants a request that keeps asking
+within a fixed bound. The bounds below are in cycles unless they count grants,
+and each is checked by a concurrent assertion in simulation. In the subswitch a
+request that has lost 16 * ``NumCols`` cycles in a row turns urgent and beats
+every request that is not urgent, so age can delay a request but never
+starve it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Arbiter
+     - A request that keeps asking is granted within
+     - Assertion
+   * - Subswitch allocator, per row-buffer VC that stays eligible
+     - (16 + 2 * ``NumVcs`` - 1) * ``NumCols`` cycles: 62 at radix 4, 124 at
+       radix 16 and 248 at radix 64
+     - ``okr_sw_alloc`` ``grant_bound_a``, and ``make formal`` at radix 4
+   * - Output VC claim, per column buffer with a packet start at its head
+     - ``NumRows`` cycles in which the VC can take a claim
+     - ``okr_rr_arb`` ``pass_bound_a``
+   * - Shared-pool waiter, per VC whose start does not fit
+     - ``NumVcs`` - 1 other waiters
+     - ``okr_rr_arb`` ``pass_bound_a``
+   * - Packet start, per VC whose start fits
+     - ``NumVcs`` cycles
+     - ``okr_rr_arb`` ``pass_bound_a``, and ``make formal`` at radix 4
+   * - Link, dragonfly build, per VC with a flit ready
+     - ``NumVcs`` cycles
+     - ``okr_rr_arb`` ``pass_bound_a``
+   * - Link, Clos build, per VC with a flit ready
+     - fewer than 2 * (q0 + q1 + q2 + q3) grants of other VCs, where qt is
+       the quantum of class t
+     - ``okr_link_arb`` ``grant_bound_a``
+   * - Drain pick, per draining VC with a packet start at a column-buffer
+       head
+     - ``NumVcs`` cycles
+     - ``okr_col_buf`` ``drain_bound_a``
+   * - Discard read, per VC of one column buffer
+     - ``NumVcs`` cycles in which the link does not read that column buffer
+     - ``okr_rr_arb`` ``pass_bound_a``
+
+The Clos link bound follows from deficit round robin. A VC that keeps asking
+sees at most two turns of each other class and one grant of the other VC of its
+own class. The waiter's start and a discard read are not bounded in cycles
+alone. The waiter waits for downstream credits, which the watchdog bounds. A
+discard read waits while the link reads the same column buffer, which the link
+can do in every cycle while another VC of that column buffer streams.
+
 CSR block and error log
 -----------------------
 

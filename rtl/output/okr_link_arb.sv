@@ -100,6 +100,44 @@ module okr_link_arb #(
     end
 
     `OKR_ASSERT(two_vcs_per_class_a, VcsPerClass == 2)
+
+`ifndef OKR_NO_ASSERT
+    // GRANT BOUND
+    // A VC that keeps asking sees at most two turns of every other class and one grant of
+    // its sibling, so fewer than twice the sum of the quanta go to other VCs. Cycles
+    // without any request keep the count, and a change of the weights restarts it.
+    localparam int unsigned SumW = WeightW + ClassW + 2;
+    logic [             SumW-1:0]              quantum_sum;
+    logic [           NumVcs-1:0][   SumW-1:0] passed_q;
+    logic [NumTrafficClasses-1:0][WeightW-1:0] weight_q;
+
+    always_comb begin
+      quantum_sum = '0;
+      for (int t = 0; t < NumTrafficClasses; t++) begin
+        quantum_sum += (weight_i[t] == '0) ? SumW'(1) : SumW'(weight_i[t]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        passed_q <= '0;
+        weight_q <= '0;
+      end else begin
+        weight_q <= weight_i;
+        for (int v = 0; v < NumVcs; v++) begin
+          if (grant_o[v] || (!req_i[v] && (|req_i)) || (weight_i != weight_q)) begin
+            passed_q[v] <= '0;
+          end else if (valid_o && (passed_q[v] != '1)) begin
+            passed_q[v] <= passed_q[v] + 1'b1;
+          end
+        end
+      end
+    end
+
+    for (genvar v = 0; v < NumVcs; v++) begin : gen_bound_checks
+      `OKR_ASSERT(grant_bound_a, req_i[v] |-> passed_q[v] < 2 * quantum_sum)
+    end
+`endif
   end else begin : gen_rr
     okr_rr_arb #(
         .N(NumVcs)

@@ -334,8 +334,11 @@ Stuck-output watchdog
 ---------------------
 
 The watchdog keeps a timer and a drain flag per output VC, with the rules of
-the interface document. A VC counts as busy while it has credits outstanding,
-owns or has claimed a packet, holds a flit in the tx queue, or has a packet
+the interface document. Beside each VC's outstanding count the credit unit
+keeps the part taken by the VC's own packets in this session. It is cleared at
+link-up, rises at each start and falls by each return, clipped at zero. A VC
+counts as busy while that part is not zero, or while it owns or has claimed a
+packet, holds a flit in the tx queue, or has a packet
 start at the head of any column buffer. A credit return reaches the watchdog
 one cycle after the pins, and the VC enters drain ``WDOG_TIMEOUT`` + 2 cycles
 after the last return at the pins.

@@ -267,7 +267,7 @@ module okr_output #(
   );
 
   // DOWNSTREAM CREDITS
-  logic [NumVcs-1:0] outstanding;
+  logic [NumVcs-1:0] taken;
   logic [NumVcs-1:0] returned;
   logic              excess;
 
@@ -285,7 +285,7 @@ module okr_output #(
       .ds_shared_i   (cfg_i.ds_shared),
       .avail_o       (avail),
       .reserve_o     (reserve),
-      .outstanding_o (outstanding),
+      .taken_o       (taken),
       .returned_o    (returned),
       .credits_used_o(credits_used_o),
       .excess_o      (excess),
@@ -297,7 +297,7 @@ module okr_output #(
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      vc_busy[v] = outstanding[v] || vc_owned[v] || tx_held[v];
+      vc_busy[v] = taken[v] || vc_owned[v] || tx_held[v];
       for (int r = 0; r < NumRows; r++) begin
         vc_busy[v] |= buf_waiting[r][v];
       end
@@ -305,15 +305,15 @@ module okr_output #(
   end
 
   okr_tx_wdog u_tx_wdog (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .timeout_i    (cfg_i.wdog_timeout),
-      .restart_i    (link_rise || port_reset),
-      .clear_i      (cfg_i.drain_clear),
-      .busy_i       (vc_busy),
-      .returned_i   (returned),
-      .outstanding_i(outstanding),
-      .drain_o      (drain_q)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .timeout_i (cfg_i.wdog_timeout),
+      .restart_i (link_rise || port_reset),
+      .clear_i   (cfg_i.drain_clear),
+      .busy_i    (vc_busy),
+      .returned_i(returned),
+      .taken_i   (taken),
+      .drain_o   (drain_q)
   );
 
   // Column buffers drain a VC in parallel only once its allocator holds no packet.

@@ -13,7 +13,7 @@ module okr_tx_credit #(
     input logic [okr_pkg::OccW-1:0] ds_shared_i,
     output logic [okr_pkg::NumVcs-1:0][AvailW-1:0] avail_o,
     output logic [okr_pkg::NumVcs-1:0][AvailW-1:0] reserve_o,  // reserve alone
-    output logic [okr_pkg::NumVcs-1:0] outstanding_o,
+    output logic [okr_pkg::NumVcs-1:0] taken_o,  // credits of own packets outstanding
     output logic [okr_pkg::NumVcs-1:0] returned_o,
     output logic [okr_pkg::OccW-1:0] credits_used_o,
     output logic excess_o,
@@ -143,6 +143,37 @@ module okr_tx_credit #(
     end
   end
 
+  // CREDITS TAKEN BY PACKETS
+  // The part of the outstanding count that the VC's own packets took in this session. A
+  // return pays for it first and for the advertisement after, so credits the downstream
+  // still owes never look like a VC waiting on its own flits.
+  logic [NumVcs-1:0][OutW-1:0] taken_q;
+  logic [NumVcs-1:0][OutW-1:0] taken_started;
+  logic [NumVcs-1:0][OutW-1:0] taken_next;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      taken_started[v] = taken_q[v];
+      if (last_valid_q && (last_vc_q == VcW'(v))) begin
+        taken_started[v] = taken_q[v] + last_len_q;
+      end
+      taken_next[v] = taken_started[v];
+      if (ret_hit[v]) begin
+        taken_next[v] = (ret_amount > taken_started[v]) ? '0 : taken_started[v] - ret_amount;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else if (reload_i) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= taken_next;
+    end
+  end
+
   // AVAILABLE CREDITS
   // The sum over VCs takes its own cycle. avail_q counts every start up to the previous
   // cycle's, that start is taken off below, and a return of the previous cycle only
@@ -221,8 +252,8 @@ module okr_tx_credit #(
   always_comb begin
     used_sum = '0;
     for (int v = 0; v < NumVcs; v++) begin
-      used_sum = used_sum + SumW'(out_q[v]);
-      outstanding_o[v] = (out_started[v] != '0);
+      used_sum   = used_sum + SumW'(out_q[v]);
+      taken_o[v] = (taken_started[v] != '0);
     end
   end
 
@@ -278,6 +309,7 @@ module okr_tx_credit #(
     `OKR_ASSERT(out_range_a, !out_started[v][OutW] && !out_next[v][OutW])
     `OKR_ASSERT(reload_load_a, reload_i |=> SumW'(out_q[v]) == $past(load_expect[v]))
     `OKR_ASSERT(reload_held_a, reload_i |=> avail_o[v] == '0)
+    `OKR_ASSERT(taken_in_out_a, taken_q[v] <= out_q[v])
   end
 
   // The whole downstream buffer is held right after link-up.

@@ -2,12 +2,12 @@
 module okr_tx_wdog (
     input  logic                         clk_i,
     input  logic                         rst_ni,
-    input  logic [okr_pkg::TimeoutW-1:0] timeout_i,      // 0 disables
-    input  logic                         restart_i,      // link-up or port reset
-    input  logic [  okr_pkg::NumVcs-1:0] clear_i,        // software ends drain
-    input  logic [  okr_pkg::NumVcs-1:0] busy_i,         // credits outstanding or a packet waiting
-    input  logic [  okr_pkg::NumVcs-1:0] returned_i,     // a credit came back
-    input  logic [  okr_pkg::NumVcs-1:0] outstanding_i,
+    input  logic [okr_pkg::TimeoutW-1:0] timeout_i,   // 0 disables
+    input  logic                         restart_i,   // link-up or port reset
+    input  logic [  okr_pkg::NumVcs-1:0] clear_i,     // software ends drain
+    input  logic [  okr_pkg::NumVcs-1:0] busy_i,      // credits taken or a packet waiting
+    input  logic [  okr_pkg::NumVcs-1:0] returned_i,  // a credit came back
+    input  logic [  okr_pkg::NumVcs-1:0] taken_i,     // credits of own packets outstanding
     output logic [  okr_pkg::NumVcs-1:0] drain_o
 );
 
@@ -22,11 +22,11 @@ module okr_tx_wdog (
   logic [NumVcs-1:0]               progress;
 
   // TIMERS
-  // A VC with nothing outstanding waits only for the shared pool, and no credit can ever
-  // come back on it, so a return on any VC of the port counts as its progress.
+  // A VC with no credit of its own packets outstanding waits only for the shared pool or
+  // the advertisement, so a return on any VC of the port counts as its progress.
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      progress[v] = returned_i[v] || ((|returned_i) && !outstanding_i[v]);
+      progress[v] = returned_i[v] || ((|returned_i) && !taken_i[v]);
       fire[v] = busy_i[v] && !progress[v] && !restart_i && !drain_q[v]
                 && (timeout_i != '0) && ((timer_q[v] + 1'b1) >= timeout_i);
     end
@@ -64,8 +64,8 @@ module okr_tx_wdog (
 
   for (genvar v = 0; v < NumVcs; v++) begin : gen_vc_checks
     `OKR_ASSERT(timer_bound_a, (timeout_i != '0) |-> timer_q[v] < timeout_i || $changed(timeout_i))
-    `OKR_ASSERT(idle_release_a, drain_q[v] && (|returned_i) && !outstanding_i[v] |=> !drain_q[v])
-    `OKR_COVER(idle_release_c, drain_q[v] && !returned_i[v] && (|returned_i) && !outstanding_i[v])
+    `OKR_ASSERT(idle_release_a, drain_q[v] && (|returned_i) && !taken_i[v] |=> !drain_q[v])
+    `OKR_COVER(idle_release_c, drain_q[v] && !returned_i[v] && (|returned_i) && !taken_i[v])
   end
 
 endmodule

@@ -395,15 +395,20 @@ starve it.
      - ``NumVcs`` cycles
      - ``okr_col_buf`` ``drain_bound_a``
    * - Discard read, per VC of one column buffer
-     - ``NumVcs`` cycles in which the link does not read that column buffer
-     - ``okr_rr_arb`` ``pass_bound_a``
+     - 2 * ``NumVcs`` cycles
+     - ``okr_output`` ``disc_bound_a``
 
 The Clos link bound follows from deficit round robin. A VC that keeps asking
 sees at most two turns of each other class and one grant of the other VC of its
-own class. The waiter's start and a discard read are not bounded in cycles
-alone. The waiter waits for downstream credits, which the watchdog bounds. A
-discard read waits while the link reads the same column buffer, which the link
-can do in every cycle while another VC of that column buffer streams.
+own class. The waiter's start is not bounded in cycles alone, because it
+waits for downstream credits, which the watchdog bounds.
+
+A discard read and a link read of one column buffer cannot share a cycle. The
+link read goes first, and a discard it keeps off the buffer takes the buffer in
+the next cycle, when the link arbiter does not see the VCs whose head is in
+that buffer. Without this turn a VC streaming from one column buffer could hold
+off its discards for as long as it streams. In the Clos build a class whose
+VCs are all held back this way counts as dry for that cycle.
 
 CSR block and error log
 -----------------------

@@ -329,7 +329,19 @@ module okr_output #(
   logic               link_last;
   logic [   LenW-1:0] link_len;
 
-  assign link_req = vc_link_req & {NumVcs{tx_room && !tx_hold}};
+  // A discard that a link read kept off its column buffer takes that buffer in the next
+  // cycle. Otherwise a VC streaming from one column buffer could hold off its discards
+  // for as long as it streams.
+  logic [NumRows-1:0] disc_turn_q;
+  logic [ NumVcs-1:0] row_free;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      row_free[v] = !disc_turn_q[vc_row[v]];
+    end
+  end
+
+  assign link_req = vc_link_req & row_free & {NumVcs{tx_room && !tx_hold}};
 
   okr_link_arb #(
       .Build(Build)
@@ -361,7 +373,7 @@ module okr_output #(
 
   // DISCARD READS
   // Each row reads one flit per cycle. The link read has the row first, and a discard
-  // there waits a cycle.
+  // there waits a cycle, then has the row.
   logic [NumRows-1:0][NumVcs-1:0] row_disc_req;
   logic [NumRows-1:0][NumVcs-1:0] row_disc_pick;
   logic [NumRows-1:0]             row_disc_any;
@@ -406,6 +418,14 @@ module okr_output #(
     end
     for (int v = 0; v < NumVcs; v++) begin
       disc_grant[v] = disc_req[v] && row_disc_take[vc_row[v]] && row_disc_pick[vc_row[v]][v];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disc_turn_q <= '0;
+    end else begin
+      disc_turn_q <= row_disc_any & row_link;
     end
   end
 
@@ -598,6 +618,34 @@ module okr_output #(
   end
 
   `OKR_ASSERT(tx_no_interleave_a, tx_flit_o.valid |-> tx_flit_o.first == !tx_open_q[tx_flit_o.vc])
+
+  // A held discard request waits for at most NumVcs - 1 discard reads of other VCs, each
+  // after at most one link read of the same column buffer.
+  localparam int unsigned DiscBound = 2 * NumVcs;
+  localparam int unsigned DiscWaitW = $clog2(DiscBound + 1);
+  logic [NumRows-1:0][NumVcs-1:0][DiscWaitW-1:0] disc_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disc_wait_q <= '0;
+    end else begin
+      for (int r = 0; r < NumRows; r++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (!row_disc_req[r][v] || (row_disc_take[r] && row_disc_pick[r][v])) begin
+            disc_wait_q[r][v] <= '0;
+          end else if (disc_wait_q[r][v] != '1) begin
+            disc_wait_q[r][v] <= disc_wait_q[r][v] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NumRows; r++) begin : gen_disc_checks
+    for (genvar v = 0; v < NumVcs; v++) begin : gen_vc
+      `OKR_ASSERT(disc_bound_a, row_disc_req[r][v] |-> 32'(disc_wait_q[r][v]) < DiscBound)
+    end
+  end
 `endif
 
 endmodule

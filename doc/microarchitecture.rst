@@ -320,7 +320,10 @@ until the watchdog drained it. The credit unit registers each start and adds it 
 outstanding count a cycle later, which keeps the adders off the allocation
 path. Its figure of available credits is a cycle old and corrected for the
 registered start, so a return in the previous cycle only makes it
-conservative.
+conservative. At link-up the unit loads the outstanding counts with the
+whole downstream buffer and clears the available figure in the same cycle,
+because a figure worked out from the previous session's counts would let a
+packet start before the advertisement.
 
 The link arbiter grants one flit per cycle among the owned VCs with a flit
 ready. The grant reads the column buffer RAM, the flit is selected in the next
@@ -351,8 +354,11 @@ Stuck-output watchdog
 ---------------------
 
 The watchdog keeps a timer and a drain flag per output VC, with the rules of
-the interface document. A VC counts as busy while it has credits outstanding,
-owns or has claimed a packet, holds a flit in the tx queue, or has a packet
+the interface document. Beside each VC's outstanding count the credit unit
+keeps the part taken by the VC's own packets in this session. It is cleared at
+link-up, rises at each start and falls by each return, clipped at zero. A VC
+counts as busy while that part is not zero, or while it owns or has claimed a
+packet, holds a flit in the tx queue, or has a packet
 start at the head of any column buffer. A credit return reaches the watchdog
 one cycle after the pins, and the VC enters drain ``WDOG_TIMEOUT`` + 2 cycles
 after the last return at the pins.
@@ -367,6 +373,62 @@ no stub at a column head.
 Drain also ends at link-up, because a link that stays down longer than the
 timeout would otherwise keep every VC in drain until the advertisement of the
 new session is paid back.
+
+Grant bounds
+------------
+
+Every arbiter of the switch and the output grants a request that keeps asking
+within a fixed bound. The bounds below are in cycles unless they count grants,
+and each is checked by a concurrent assertion in simulation. In the subswitch a
+request that has lost 16 * ``NumCols`` cycles in a row turns urgent and beats
+every request that is not urgent, so age can delay a request but never
+starve it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Arbiter
+     - A request that keeps asking is granted within
+     - Assertion
+   * - Subswitch allocator, per row-buffer VC that stays eligible
+     - (16 + 2 * ``NumVcs`` - 1) * ``NumCols`` cycles: 62 at radix 4, 124 at
+       radix 16 and 248 at radix 64
+     - ``okr_sw_alloc`` ``grant_bound_a``, and ``make formal`` at radix 4
+   * - Output VC claim, per column buffer with a packet start at its head
+     - ``NumRows`` cycles in which the VC can take a claim
+     - ``okr_rr_arb`` ``pass_bound_a``
+   * - Shared-pool waiter, per VC whose start does not fit
+     - ``NumVcs`` - 1 other waiters
+     - ``okr_rr_arb`` ``pass_bound_a``
+   * - Packet start, per VC whose start fits
+     - ``NumVcs`` cycles
+     - ``okr_rr_arb`` ``pass_bound_a``, and ``make formal`` at radix 4
+   * - Link, dragonfly build, per VC with a flit ready
+     - ``NumVcs`` cycles
+     - ``okr_rr_arb`` ``pass_bound_a``
+   * - Link, Clos build, per VC with a flit ready
+     - fewer than 2 * (q0 + q1 + q2 + q3) grants of other VCs, where qt is
+       the quantum of class t
+     - ``okr_link_arb`` ``grant_bound_a``
+   * - Drain pick, per draining VC with a packet start at a column-buffer
+       head
+     - ``NumVcs`` cycles
+     - ``okr_col_buf`` ``drain_bound_a``
+   * - Discard read, per VC of one column buffer
+     - 2 * ``NumVcs`` cycles
+     - ``okr_output`` ``disc_bound_a``
+
+The Clos link bound follows from deficit round robin. A VC that keeps asking
+sees at most two turns of each other class and one grant of the other VC of its
+own class. The waiter's start is not bounded in cycles alone, because it
+waits for downstream credits, which the watchdog bounds.
+
+A discard read and a link read of one column buffer cannot share a cycle. The
+link read goes first, and a discard it keeps off the buffer takes the buffer in
+the next cycle, when the link arbiter does not see the VCs whose head is in
+that buffer. Without this turn a VC streaming from one column buffer could hold
+off its discards for as long as it streams. In the Clos build a class whose
+VCs are all held back this way counts as dry for that cycle.
 
 CSR block and error log
 -----------------------

@@ -84,6 +84,7 @@ package okr_swout_model_pkg;
     int          last_col_pkt     [   MaxRows] [  MaxRows] [NumVcs];
     sink_view_t  sink             [   MaxRows];
     bit          allow_missing    [   MaxRows];
+    bit          port_reset_cuts  [   MaxRows];  // a cut may count as tx link down or port reset
     longint      events           [   MaxRows] [NumCauses];
     longint      err_records      [   MaxRows] [NumCauses];
     longint      ev_tx_flits      [   MaxRows];
@@ -139,6 +140,7 @@ package okr_swout_model_pkg;
         sink[o].shared = SharedSlots;
         sink[o].peak_shared = 0;
         allow_missing[o] = 1'b0;
+        port_reset_cuts[o] = 1'b0;
         ev_tx_flits[o] = 0;
         ev_tx_pkts[o] = 0;
         tx_flits[o] = 0;
@@ -439,13 +441,15 @@ package okr_swout_model_pkg;
 
     // LINK SESSIONS
     function void on_link(int out_row, bit up, int reserve, int shared);
+      // A new session starts with every credit held by the neighbor, VC 0 holding the pool.
       if (up) begin
         sink[out_row].session = 1'b1;
         sink[out_row].reserve = reserve;
         sink[out_row].shared  = shared;
         for (int v = 0; v < NumVcs; v++) begin
-          sink[out_row].outstanding[v] = 0;
+          sink[out_row].outstanding[v] = reserve + ((v == 0) ? shared : 0);
           sink[out_row].remaining[v]   = 0;
+          sink[out_row].last_return[v] = cyc;
         end
       end else begin
         sink[out_row].session = 1'b0;
@@ -599,14 +603,28 @@ package okr_swout_model_pkg;
             error($sformatf("output row %0d VC %0d: packet %0d never finished", o, v, tx_open[o][v]
                   ));
         end
-        if (events[o][CauseTxLinkDown] != partial[o])
+        if (port_reset_cuts[o]) begin
+          if (events[o][CauseTxLinkDown] > partial[o] ||
+              events[o][CauseTxLinkDown] + events[o][CauseDrain] + events[o][CauseTxPortReset] !=
+              partial[o] + missing[o])
+            error($sformatf(
+                  "output row %0d: %0d packets cut and %0d discarded whole, counted %0d tx link down, %0d drain and %0d port reset",
+                  o,
+                  partial[o],
+                  missing[o],
+                  events[o][CauseTxLinkDown],
+                  events[o][CauseDrain],
+                  events[o][CauseTxPortReset]
+                  ));
+        end else if (events[o][CauseTxLinkDown] != partial[o]) begin
           error($sformatf(
                 "output row %0d: %0d packets cut short, %0d tx link-down counts",
                 o,
                 partial[o],
                 events[o][CauseTxLinkDown]
                 ));
-        if (events[o][CauseDrain] + events[o][CauseTxPortReset] != missing[o])
+        end
+        if (!port_reset_cuts[o] && events[o][CauseDrain] + events[o][CauseTxPortReset] != missing[o])
           error($sformatf(
                 "output row %0d: %0d packets discarded whole, %0d drain and %0d port reset counts",
                 o,

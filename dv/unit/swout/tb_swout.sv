@@ -164,6 +164,17 @@ module tb_swout #(
   longint                    phantom_sent = 0;
 
   // LINK SINKS
+  // At link-up the sink owes the tx every credit of its buffer and pays them back in the order
+  // and at the pace of its mode. A hold keeps some credits of one VC back until the test
+  // releases them, like a residue that stays in the neighbor's buffer.
+  typedef enum int {
+    OweNow,
+    OweSpread,
+    OweVc0Last,
+    OweVc0First,
+    OweLate
+  } owe_mode_e;
+
   due_t                      sink_q            [  NumRows]                           [     $];
   int                        sink_ready        [  NumRows]                           [NumVcs];
   bit                        link_drv          [  NumRows];
@@ -174,6 +185,13 @@ module tb_swout #(
   int                        sink_max          [  NumRows];
   longint                    sink_next         [  NumRows];
   int                        sink_rr           [  NumRows];
+  int                        sink_held         [  NumRows]                           [NumVcs];
+  owe_mode_e                 owe_mode          [  NumRows];
+  int                        owe_delay         [  NumRows];
+  int                        owe_hold          [  NumRows];
+  int                        owe_hold_vc       [  NumRows];
+  bit                        owe_random        [  NumRows];
+  longint                    link_up_at        [  NumRows];
   bit                        force_valid       [  NumRows];
   int                        force_vc          [  NumRows];
   int                        force_count       [  NumRows];
@@ -335,7 +353,48 @@ module tb_swout #(
   // SINKS
   function automatic void sink_reset(int out_row);
     sink_q[out_row].delete();
-    for (int v = 0; v < NumVcs; v++) sink_ready[out_row][v] = 0;
+    for (int v = 0; v < NumVcs; v++) begin
+      sink_ready[out_row][v] = 0;
+      sink_held[out_row][v]  = 0;
+    end
+  endfunction
+
+  function automatic void sink_advertise(int out_row);
+    int        owed;
+    int        held;
+    int        delay;
+    owe_mode_e mode;
+    mode  = owe_mode[out_row];
+    delay = owe_delay[out_row];
+    if (owe_random[out_row]) begin
+      mode  = owe_mode_e'(below(5));
+      delay = 1 + below(300);
+    end
+    link_up_at[out_row] = cyc;
+    for (int v = 0; v < NumVcs; v++) begin
+      owed = int'(cfg_drv[out_row].ds_reserve) + ((v == 0) ? int'(cfg_drv[out_row].ds_shared) : 0);
+      held = (v == owe_hold_vc[out_row]) ? owe_hold[out_row] : 0;
+      if (held > owed) held = owed;
+      sink_held[out_row][v] = held;
+      for (int k = 0; k < owed - held; k++) begin
+        case (mode)
+          OweSpread:   sink_q[out_row].push_back(due_t'{due: cyc + 1 + below(delay), vc: v});
+          OweVc0Last:  sink_q[out_row].push_back(due_t'{due: cyc + ((v == 0) ? delay : 1), vc: v});
+          OweVc0First: sink_q[out_row].push_back(due_t'{due: cyc + ((v == 0) ? 1 : delay), vc: v});
+          OweLate:     sink_q[out_row].push_back(due_t'{due: cyc + delay, vc: v});
+          default:     sink_q[out_row].push_back(due_t'{due: cyc + 1, vc: v});
+        endcase
+      end
+    end
+  endfunction
+
+  // Pays the held credits back from the next cycle.
+  function automatic void release_hold(int out_row);
+    for (int v = 0; v < NumVcs; v++) begin
+      for (int k = 0; k < sink_held[out_row][v]; k++)
+        sink_q[out_row].push_back(due_t'{due: cyc + 1, vc: v});
+      sink_held[out_row][v] = 0;
+    end
   endfunction
 
   // A forced return also takes back up to its count of the credits the sink still owes.
@@ -402,7 +461,8 @@ module tb_swout #(
     for (int o = 0; o < NumRows; o++) begin
       if (link_drv[o] != link_up[o]) begin
         model.on_link(o, link_drv[o], int'(cfg_drv[o].ds_reserve), int'(cfg_drv[o].ds_shared));
-        if (!link_drv[o]) sink_reset(o);
+        sink_reset(o);
+        if (link_drv[o]) sink_advertise(o);
       end
       link_up[o] = link_drv[o];
       cfg[o] = cfg_drv[o];
@@ -685,6 +745,12 @@ module tb_swout #(
       sink_max[o] = 15;
       sink_next[o] = 0;
       sink_rr[o] = 0;
+      owe_mode[o] = OweNow;
+      owe_delay[o] = 1;
+      owe_hold[o] = 0;
+      owe_hold_vc[o] = 0;
+      owe_random[o] = 1'b0;
+      link_up_at[o] = -1;
       force_valid[o] = 1'b0;
       cfg_drv[o] = default_cfg();
       drain_prev[o] = '0;
@@ -715,9 +781,31 @@ module tb_swout #(
     wait_cycles(2);
   endtask
 
+  function automatic bit advertised(int out_row);
+    if (sink_q[out_row].size() != 0) return 1'b0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (sink_held[out_row][v] != 0 || sink_ready[out_row][v] != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Raises every link and waits until the sinks have paid what they owe, unless a test holds
+  // credits back or stalls a sink.
   task automatic links_up();
+    longint start;
+    bit     paid;
     for (int o = 0; o < NumRows; o++) link_drv[o] = 1'b1;
     wait_cycles(4);
+    start = cyc;
+    do begin
+      paid = 1'b1;
+      for (int o = 0; o < NumRows; o++) begin
+        if (!sink_stuck[o] && owe_hold[o] == 0 && !owe_random[o] && !advertised(o)) paid = 1'b0;
+      end
+      if (paid) break;
+      @(posedge clk);
+    end while (cyc - start < 2000);
+    if (!paid) model.error("sinks did not pay their advertisement within 2000 cycles");
   endtask
 
   function automatic void add_flow(int source, int out_row, int vc);
@@ -1761,6 +1849,430 @@ module tb_swout #(
     final_checks("VCs draining together");
   endtask
 
+  // CREDIT ADVERTISEMENT
+  // Each session the sink pays the credits it owes in another order and at another pace. A
+  // packet may start only against paid credits, so nothing leaves before the first payment, and
+  // nothing is lost but the packets cut by link-down.
+  task automatic test_advertise();
+    int        out_row;
+    int        inputs   [3];
+    int        vcs      [3];
+    int        delay;
+    longint    first_tx;
+    longint    up_at;
+    owe_mode_e modes    [6];
+    int        maxes    [6];
+    string     line;
+    start_test();
+    out_row = 1 % NumRows;
+    links_up();
+    inputs = '{input_at(0, 1), input_at(1, 3), input_at(3, 0)};
+    vcs = '{0, 3, 7};
+    foreach (inputs[k]) begin
+      add_flow(inputs[k], out_row, vcs[k]);
+      set_source(inputs[k], 9'b100010001, -1, 3);
+    end
+    modes = '{OweNow, OweSpread, OweVc0Last, OweVc0First, OweLate, OweNow};
+    maxes = '{15, 1, 4, 15, 15, 2};
+    line  = "METRIC advertise";
+    wait_cycles(300);
+    foreach (modes[k]) begin
+      link_drv[out_row] = 1'b0;
+      wait_cycles(20 + below(40));
+      delay = 40 + below(200);
+      owe_mode[out_row] = modes[k];
+      owe_delay[out_row] = delay;
+      set_sink(out_row, 2, 2 + below(20), below(3), maxes[k]);
+      first_tx = -1;
+      link_drv[out_row] = 1'b1;
+      @(posedge clk);
+      up_at = link_up_at[out_row];
+      while (cyc - up_at < 700) begin
+        @(negedge clk);
+        if (first_tx < 0 && tx_flit[out_row].valid) first_tx = cyc;
+      end
+      line = {line, $sformatf(" mode%0d_first_tx=%0d", int'(modes[k]), first_tx - up_at)};
+      if (first_tx < 0) model.error($sformatf("nothing sent in the session with owe mode %0d", k));
+      if (modes[k] == OweLate && first_tx >= 0 && first_tx < up_at + delay)
+        model.error($sformatf(
+                    "flit sent %0d cycles after link-up, before the first credit at %0d",
+                    first_tx - up_at,
+                    delay
+                    ));
+    end
+    metrics.push_back(line);
+    stop_sources();
+    set_sink(out_row, 2, 2, 0, 15);
+    wait_quiet(20000, "advertise");
+    final_checks("advertise");
+    if (model.partial[out_row] == 0) model.error("no packet was cut by the link-downs");
+  endtask
+
+  // CREDITS STILL OWED
+  // Credits the neighbor still owes count as outstanding. VC 0 keeps part of its pool owed while
+  // VC 2 carries traffic, so VC 0 alone drains, and a payment ends the drain. A VC with no
+  // traffic that is owed part of its reserve drains as well, and link-up ends that drain.
+  task automatic test_owed_drain();
+    int     out_row;
+    int     a;
+    int     b;
+    int     timeout;
+    int     ids      [$];
+    longint start;
+    longint released;
+    longint limit;
+    start_test();
+    out_row = 2 % NumRows;
+    timeout = 200;
+    cfg_drv[out_row].wdog_timeout = 16'(timeout);
+    model.allow_missing[out_row] = 1'b1;
+    owe_hold_vc[out_row] = 0;
+    owe_hold[out_row] = 20;
+    links_up();
+    a = input_at(1, 0);
+    b = input_at(3, 2);
+    add_flow(a, out_row, 2);
+    set_source(a, 9'b111111111, -1, 3);
+
+    // VC 0 drains once its last payment is a timeout old
+    start = cyc;
+    while (!drain[out_row][0]) begin
+      @(posedge clk);
+      if (cyc - start > 4 * timeout + 1000) begin
+        model.error("VC 0 did not drain while the neighbor owed it credits");
+        finish_test();
+      end
+    end
+    limit = model.sink[out_row].last_return[0] + timeout + 64;
+    if (drain_rise[out_row][0] > limit || drain_rise[out_row][0] < model.sink[out_row].last_return[0] + timeout)
+      model.error($sformatf(
+                  "VC 0 entered drain %0d cycles after its last payment, timeout %0d",
+                  drain_rise[out_row][0] - model.sink[out_row].last_return[0],
+                  timeout
+                  ));
+    metrics.push_back($sformatf(
+                      "METRIC owed_drain vc0_drain_after_last_payment=%0d limit=%0d",
+                      drain_rise[out_row][0] - model.sink[out_row].last_return[0],
+                      timeout + 64
+                      ));
+
+    // VC 0 packets are discarded whole, VC 2 flows on
+    for (int k = 0; k < 4; k++) ids.push_back(inject(b, out_row, 0, 1 + 2 * k, 0));
+    wait_cycles(200);
+    if (model.count_of(out_row, CauseDrain) != 4)
+      model.error($sformatf(
+                  "%0d drain counts for 4 VC 0 packets sent in drain",
+                  model.count_of(out_row, CauseDrain)
+                  ));
+    if (drain[out_row][2]) model.error("VC 2 drained while its credits flowed");
+
+    // The owed credits come back
+    release_hold(out_row);
+    released = cyc;
+    start = cyc;
+    while (drain[out_row][0]) begin
+      @(posedge clk);
+      if (cyc - start > 200) begin
+        model.error("VC 0 drain did not end when the owed credits came back");
+        finish_test();
+      end
+    end
+    if (cyc > released + 64)
+      model.error($sformatf("VC 0 drain ended %0d cycles after the payment", cyc - released));
+    for (int k = 0; k < 4; k++) ids.push_back(inject(b, out_row, 0, 9 - 2 * k, 0));
+    wait_cycles(300);
+    for (int k = 4; k < 8; k++) begin
+      if (model.pkts[ids[k]].tail_cycle < 0)
+        model.error($sformatf("VC 0 packet %0d sent after the payment was not delivered", ids[k]));
+    end
+
+    // VC 5 carries nothing but is owed part of its reserve
+    stop_sources();
+    wait_quiet(5000, "owed_drain traffic");
+    link_drv[out_row] = 1'b0;
+    wait_cycles(10);
+    owe_hold_vc[out_row] = 5;
+    owe_hold[out_row] = 3;
+    link_drv[out_row] = 1'b1;
+    start = cyc;
+    while (!drain[out_row][5]) begin
+      @(posedge clk);
+      if (cyc - start > 4 * timeout + 1000) begin
+        model.error("VC 5 did not drain while the neighbor owed it 3 credits");
+        finish_test();
+      end
+    end
+    if (drain_rise[out_row][5] > model.sink[out_row].last_return[5] + timeout + 64)
+      model.error($sformatf(
+                  "VC 5 entered drain %0d cycles after its last payment",
+                  drain_rise[out_row][5] - model.sink[out_row].last_return[5]
+                  ));
+    if (drain[out_row][0] || drain[out_row][2])
+      model.error($sformatf("VCs paid in full drained (drain %b)", drain[out_row]));
+
+    // Link-up ends the drain, and the new session pays in full
+    link_drv[out_row] = 1'b0;
+    wait_cycles(10);
+    owe_hold[out_row] = 0;
+    link_drv[out_row] = 1'b1;
+    start = cyc;
+    while (drain[out_row] != 0) begin
+      @(posedge clk);
+      if (cyc - start > 64) begin
+        model.error($sformatf("drain %b still set %0d cycles after link-up", drain[out_row], cyc - start));
+        finish_test();
+      end
+    end
+    for (int k = 0; k < 3; k++) ids.push_back(inject(b, out_row, 5, 9, 0));
+    wait_quiet(5000, "owed_drain");
+    final_checks("owed_drain");
+    if (model.missing[out_row] != 4)
+      model.error($sformatf("%0d packets discarded, the 4 sent in drain expected", model.missing[out_row]));
+    for (int k = 0; k < model.pkts.size(); k++) begin
+      if (model.pkts[k].missing && model.pkts[k].vc != 0)
+        model.error($sformatf("VC %0d packet %0d was discarded", model.pkts[k].vc, k));
+    end
+  endtask
+
+  // DRAIN ARBITRATION
+  // The neighbor pays nothing after link-up, so every VC of the output drains at the same time.
+  // Four VCs of one column buffer each hold eight 1-flit packets, and their inputs keep the
+  // column channel busy, so every draining VC asks for a discard in every cycle. Each must still
+  // be served within the drain arbiter's bound.
+  localparam int unsigned DrainSlack = 6;  // channel to column buffer head, and grant to credit
+
+  task automatic test_drain_burst();
+    int     out_row;
+    int     row;
+    int     vcs      [4];
+    int     timeout;
+    int     bound;
+    longint waiting  [4];
+    longint worst    [4];
+    longint served   [4];
+    longint start;
+    string  line;
+    start_test();
+    out_row = 1 % NumRows;
+    row = 2 % NumRows;
+    vcs = '{1, 2, 3, 6};
+    timeout = 200;
+    bound = NumVcs;
+    cfg_drv[out_row].wdog_timeout = 16'(timeout);
+    model.allow_missing[out_row] = 1'b1;
+    sink_stuck[out_row] = 1'b1;
+    links_up();
+    foreach (vcs[k]) begin
+      add_flow(input_at(row, k), out_row, vcs[k]);
+      set_source(input_at(row, k), len_mask(1), -1, 3);
+    end
+    start = cyc;
+    while (drain[out_row] == 0) begin
+      @(posedge clk);
+      if (cyc - start > 4 * timeout + 1000) begin
+        model.error("no VC drained with the neighbor paying nothing");
+        finish_test();
+      end
+    end
+    foreach (vcs[k]) begin
+      if (model.col_inflight[row][out_row][vcs[k]] < int'(VcDepth) - 1)
+        model.error($sformatf(
+                    "VC %0d held only %0d flits in column buffer %0d when drain began",
+                    vcs[k],
+                    model.col_inflight[row][out_row][vcs[k]],
+                    row
+                    ));
+      waiting[k] = 0;
+      worst[k]   = 0;
+      served[k]  = 0;
+    end
+
+    // Cycles each VC asks, from its last discard
+    repeat (4 * timeout) begin
+      @(negedge clk);
+      foreach (vcs[k]) begin
+        if (col_credit_out[out_row][row].valid &&
+            int'(col_credit_out[out_row][row].vc) == vcs[k]) begin
+          waiting[k] = 0;
+          served[k]++;
+        end else if (drain[out_row][vcs[k]] && model.col_inflight[row][out_row][vcs[k]] > 0) begin
+          waiting[k]++;
+          if (waiting[k] > worst[k]) worst[k] = waiting[k];
+        end else begin
+          waiting[k] = 0;
+        end
+      end
+    end
+    line = $sformatf("METRIC drain_burst bound=%0d slack=%0d", bound, DrainSlack);
+    foreach (vcs[k]) begin
+      line = {line, $sformatf(" vc%0d_worst=%0d vc%0d_drained=%0d", vcs[k], worst[k], vcs[k], served[k])};
+      if (worst[k] > bound + DrainSlack)
+        model.error($sformatf(
+                    "VC %0d asked for a discard for %0d cycles in column buffer %0d, bound %0d",
+                    vcs[k],
+                    worst[k],
+                    row,
+                    bound
+                    ));
+      if (served[k] < timeout / 2)
+        model.error($sformatf("VC %0d drained %0d packets in %0d cycles", vcs[k], served[k], 4 * timeout));
+    end
+    metrics.push_back(line);
+    stop_sources();
+    sink_stuck[out_row] = 1'b0;
+    wait_quiet(20000, "drain_burst");
+    final_checks("drain_burst");
+  endtask
+
+  // LINK-DOWN AROUND A START
+  // A packet enters an idle output and the link falls a swept number of cycles after its header
+  // reaches the column buffer, so that link-down meets the head owned, started and sending, and
+  // the tx queue holding a first flit with the rest of its packet behind it. A packet with
+  // nothing sent starts again in the next session, a packet cut at the pins loses its rest.
+  task automatic test_link_down_sweep();
+    int     out_row;
+    int     a;
+    int     id;
+    int     second;
+    int     lens   [2];
+    longint start;
+    start_test();
+    out_row = 1 % NumRows;
+    links_up();
+    a = input_at(0, 1);
+    lens = '{9, 3};
+    for (int d = 0; d < 14; d++) begin
+      foreach (lens[k]) begin
+        id = inject(a, out_row, 3 + k, lens[k], 0);
+        second = inject(a, out_row, 3 + k, 1 + below(9), 0);
+        start = cyc;
+        while (model.pkts[id].col_cycle < 0) begin
+          @(posedge clk);
+          if (cyc - start > 200) begin
+            model.error("swept packet never reached the column buffer");
+            finish_test();
+          end
+        end
+        wait_cycles(d);
+        link_drv[out_row] = 1'b0;
+        wait_cycles(8 + below(8));
+        link_drv[out_row] = 1'b1;
+        wait_quiet(3000, "link_down_sweep");
+        if (model.pkts[id].tail_cycle < 0 && !model.pkts[id].partial)
+          model.error($sformatf("packet %0d neither delivered nor cut", id));
+        if (model.pkts[second].tail_cycle < 0 && !model.pkts[second].partial)
+          model.error($sformatf("packet %0d behind packet %0d neither delivered nor cut", second, id));
+      end
+    end
+    final_checks("link_down_sweep");
+    metrics.push_back($sformatf(
+                      "METRIC link_down_sweep cut=%0d delivered=%0d",
+                      model.partial[out_row],
+                      model.tx_whole[out_row]
+                      ));
+    if (model.partial[out_row] == 0) model.error("no packet was cut at the pins");
+  endtask
+
+  // PORT RESET AROUND A START
+  // As the link-down sweep, with port reset set while the link is up. The link layer then takes
+  // the link down, and the port comes back once its tx discard is over. A packet cut at the pins
+  // may count as tx link down or tx port reset, and every packet not sent whole counts once.
+  task automatic test_port_reset_sweep();
+    int     out_row;
+    int     a;
+    int     id;
+    int     second;
+    longint start;
+    start_test();
+    out_row = 1 % NumRows;
+    model.allow_missing[out_row] = 1'b1;
+    model.port_reset_cuts[out_row] = 1'b1;
+    links_up();
+    a = input_at(2, 2);
+    for (int d = 0; d < 14; d++) begin
+      for (int k = 0; k < 2; k++) begin
+        id = inject(a, out_row, 5 - k, (k == 0) ? 9 : 4, 0);
+        second = inject(a, out_row, 5 - k, 1 + below(9), 0);
+        start = cyc;
+        while (model.pkts[id].col_cycle < 0) begin
+          @(posedge clk);
+          if (cyc - start > 200) begin
+            model.error("swept packet never reached the column buffer");
+            finish_test();
+          end
+        end
+        wait_cycles(d);
+        cfg_drv[out_row].port_reset = 1'b1;
+        wait_cycles(3);
+        link_drv[out_row] = 1'b0;
+        wait_cycles(10 + below(10));
+        cfg_drv[out_row].port_reset = 1'b0;
+        start = cyc;
+        do begin
+          @(posedge clk);
+          if (cyc - start > 500) begin
+            model.error("tx discard still busy 500 cycles after port reset");
+            finish_test();
+          end
+        end while (tx_busy[out_row]);
+        link_drv[out_row] = 1'b1;
+        wait_quiet(3000, "port_reset_sweep");
+      end
+    end
+    final_checks("port_reset_sweep");
+    metrics.push_back($sformatf(
+                      "METRIC port_reset_sweep cut=%0d discarded=%0d delivered=%0d tx_link_down=%0d tx_port_reset=%0d",
+                      model.partial[out_row],
+                      model.missing[out_row],
+                      model.tx_whole[out_row],
+                      model.count_of(out_row, CauseTxLinkDown),
+                      model.count_of(out_row, CauseTxPortReset)
+                      ));
+    if (model.partial[out_row] + model.missing[out_row] == 0)
+      model.error("port reset cut or discarded nothing");
+  endtask
+
+  // LINK-DOWN DURING A DISCARD
+  // Slow 9-flit packets are cut at the pins, so the head discards the rest of the packet as it
+  // trickles in, and the link falls a second time during that discard.
+  task automatic test_link_down_discard();
+    int     out_row;
+    int     a;
+    longint start;
+    start_test();
+    out_row = 3 % NumRows;
+    links_up();
+    a = input_at(1, 1);
+    add_flow(a, out_row, 4);
+    set_source(a, len_mask(9), -1, 2);
+    drv_idle_pct[a] = 80;
+    for (int k = 0; k < 8; k++) begin
+      wait_cycles(50 + below(50));
+      start = cyc;
+      while (!(model.tx_open[out_row][4] >= 0 && model.tx_next[out_row][4] >= 2 &&
+               model.tx_next[out_row][4] <= 4)) begin
+        @(posedge clk);
+        if (cyc - start > 3000) begin
+          model.error("no packet in flight to cut");
+          finish_test();
+        end
+      end
+      link_drv[out_row] = 1'b0;
+      wait_cycles(2 + below(3));
+      link_drv[out_row] = 1'b1;
+      wait_cycles(2 + below(8));
+      link_drv[out_row] = 1'b0;
+      wait_cycles(4 + below(8));
+      link_drv[out_row] = 1'b1;
+    end
+    stop_sources();
+    drv_idle_pct[a] = 0;
+    wait_quiet(20000, "link_down_discard");
+    final_checks("link_down_discard");
+    metrics.push_back($sformatf("METRIC link_down_discard cut=%0d", model.partial[out_row]));
+    if (model.partial[out_row] < 8) model.error("fewer than eight packets were cut");
+  endtask
+
   // LINK SHARE
   // Eight VCs saturate one output. Dragonfly shares the link equally by VC, Clos by the traffic
   // class weights, with a zero weight taken as one.
@@ -1911,6 +2423,7 @@ module tb_swout #(
                         sink_max[o]
                         ));
     links_up();
+    if (mode == RandomSessions) for (int o = 0; o < NumRows; o++) owe_random[o] = 1'b1;
     packets = sessions ? 3000 : 2500;
     for (int i = 0; i < NumInputs; i++) begin
       flows = 1 + below(3);
@@ -1992,6 +2505,12 @@ module tb_swout #(
       "credit_starve":   test_credit_starve();
       "drain_idle_vc":   test_drain_idle_vc();
       "drain_shared":    test_drain_shared();
+      "advertise":       test_advertise();
+      "owed_drain":      test_owed_drain();
+      "drain_burst":     test_drain_burst();
+      "link_down_sweep": test_link_down_sweep();
+      "port_reset_sweep": test_port_reset_sweep();
+      "link_down_discard": test_link_down_discard();
       "random":          test_random(RandomPlain);
       "random_stalls":   test_random(RandomStalls);
       "random_sessions": test_random(RandomSessions);

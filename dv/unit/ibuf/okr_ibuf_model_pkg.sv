@@ -22,6 +22,15 @@ package okr_ibuf_model_pkg;
   // A flit this close to an open-packet deadline has no specified outcome.
   localparam int TimeoutGuard = 2;
 
+  // Owed credits of a session: every reserve, and the shared pool on VC 0
+  localparam int OwedReserves = (NumVcs - 1) * Reserve;
+
+  // A free reaches free_o within this many cycles of its flit on the row bus or of its discard.
+  localparam int FreeSlack = 8;
+
+  // ready_o rises within this many cycles once nothing holds it low.
+  localparam int ReadyBound = 8;
+
   // An error record may be presented a few cycles away from the count it belongs to.
   localparam int RecordSlack = 8;
 
@@ -56,6 +65,8 @@ package okr_ibuf_model_pkg;
     ibuf_disc_t               disc;
     vc_credit_t               free_read;
     vc_credit_t               free_walk;
+    logic       [1:0]         free_residue;
+    int                       residue_count;
     bit                       empty;
     int                       occupancy;
     int                       free_count;
@@ -113,6 +124,7 @@ package okr_ibuf_model_pkg;
   // PACKET RECORD
   class pkt_c;
     int unsigned id;
+    int sess;  // session the packet was received in
     int vc;
     logic [31:0] hdr;
     longint hdr_cycle;  // cycle the header was checked
@@ -148,6 +160,19 @@ package okr_ibuf_model_pkg;
     bit     open;
     longint cyc;
   } disc_obs_t;
+
+  // A slot leaving the buffer: the flit read or walked, and the free seen at free_o
+  typedef struct {
+    int vc;
+    int sess;
+  } slot_out_t;
+
+  typedef struct {
+    int     vc;
+    longint cyc;
+    bit     residue;  // as reported by the design
+    int     sess;     // session of the free, -1 outside a session
+  } free_obs_t;
 
   typedef struct {
     cause_e             cause;
@@ -195,8 +220,28 @@ package okr_ibuf_model_pkg;
     disc_obs_t disc_wait[$];
     int unsigned next_id;
 
-    // Accounting by input VC
+    // Slots held by input VC
     int used[NumVcs];
+
+    // The upstream's view of the buffer by VC, as the rx keeps it. Owed credits are paid from
+    // the free slots at session start and from each residue slot freed. What a coalesced return
+    // paid is only known once every credit due has come back.
+    int owed[NumVcs];
+    int written_sess[NumVcs];
+    int freed_sess[NumVcs];
+    int residue_start;
+    longint residue_freed;
+    longint payable;
+    bit owed_known;
+    longint owed_paid[NumVcs];
+    slot_out_t read_out[$];
+    slot_out_t walk_out[$];
+    free_obs_t read_frees[$];
+    free_obs_t walk_frees[$];
+    longint residue_frees;
+    longint residue_reported_wrong;
+    bit after_port_reset;
+    int ready_wait;
 
     // Session and credits
     bit session;
@@ -220,6 +265,7 @@ package okr_ibuf_model_pkg;
     // Expected row bus by queue_index {out_vc, out_col}
     int_flit_t exp_row[NumQueues][$];
     int exp_row_vc[NumQueues][$];
+    int exp_row_sess[NumQueues][$];
     longint row_sent[MaxCols][NumVcs];
     longint row_back[MaxCols][NumVcs];
 
@@ -303,6 +349,7 @@ package okr_ibuf_model_pkg;
       for (int q = 0; q < NumQueues; q++) begin
         exp_row[q].delete();
         exp_row_vc[q].delete();
+        exp_row_sess[q].delete();
       end
       for (int c = 0; c < MaxCols; c++) begin
         for (int v = 0; v < NumVcs; v++) begin
@@ -310,6 +357,24 @@ package okr_ibuf_model_pkg;
           row_back[c][v] = 0;
         end
       end
+      for (int v = 0; v < NumVcs; v++) begin
+        owed[v] = 0;
+        written_sess[v] = 0;
+        freed_sess[v] = 0;
+        owed_paid[v] = 0;
+      end
+      residue_start = 0;
+      residue_freed = 0;
+      payable = 0;
+      owed_known = 1'b1;
+      read_out.delete();
+      walk_out.delete();
+      read_frees.delete();
+      walk_frees.delete();
+      residue_frees = 0;
+      residue_reported_wrong = 0;
+      after_port_reset = 1'b1;
+      ready_wait = 0;
       session = 1'b0;
       seen_low = 1'b1;
       session_start = 0;
@@ -361,6 +426,50 @@ package okr_ibuf_model_pkg;
 
     function bit slot_free(int vc);
       return used[vc] < Reserve || shared_used() < Shared;
+    endfunction
+
+    function int view_of(int vc);
+      return owed[vc] - int'(owed_paid[vc]) + written_sess[vc] - freed_sess[vc];
+    endfunction
+
+    // A flit finds a slot by the counts of the upstream's view
+    function bit view_free(int vc);
+      int total;
+      total = 0;
+      for (int v = 0; v < NumVcs; v++) if (view_of(v) > Reserve) total += view_of(v) - Reserve;
+      return view_of(vc) < Reserve || total < Shared;
+    endfunction
+
+    function int frees_unmatched(int vc);
+      int total;
+      total = 0;
+      foreach (read_frees[i]) if (read_frees[i].vc == vc && read_frees[i].sess == sessions) total++;
+      foreach (walk_frees[i]) if (walk_frees[i].vc == vc && walk_frees[i].sess == sessions) total++;
+      return total;
+    endfunction
+
+    // Every credit due has come back and every owed credit that the buffer allows is paid.
+    function bit settled();
+      longint returned;
+      longint due;
+      if (read_frees.size() != 0 || walk_frees.size() != 0) return 1'b0;
+      returned = 0;
+      due = payable;
+      for (int v = 0; v < NumVcs; v++) begin
+        returned += cred_ret[v];
+        due += cred_exp[v];
+      end
+      return returned == due;
+    endfunction
+
+    // Owed credits paid by VC once all that the buffer allows is paid: VCs 1 to 7 first.
+    function longint owed_due(int vc);
+      if (payable >= OwedReserves) return (vc == 0) ? payable - OwedReserves : Reserve;
+      return -1;
+    endfunction
+
+    function int residue_left();
+      return residue_start - int'(residue_freed);
     endfunction
 
     function int total_used();
@@ -418,7 +527,15 @@ package okr_ibuf_model_pkg;
       seen_low = 1'b0;
       session_start = cyc;
       sessions++;
+      residue_start = total_used();
+      residue_freed = 0;
+      payable = Slots - residue_start;
+      owed_known = 1'b0;
       for (int v = 0; v < NumVcs; v++) begin
+        owed[v] = Reserve + ((v == 0) ? Shared : 0);
+        owed_paid[v] = 0;
+        written_sess[v] = 0;
+        freed_sess[v] = 0;
         cred_exp[v] = 0;
         cred_ret[v] = 0;
         vstate[v] = VcClosed;
@@ -442,8 +559,20 @@ package okr_ibuf_model_pkg;
       write = 1'b0;
       credited = 1'b0;
       cause = CauseNone;
-      avail = slot_free(vc);
       exp_rx_flit++;
+
+      // A flit sent with credit must find a slot. Where a flit sent without credit lands is
+      // only known while the rx's counts are settled.
+      if (owed_known && read_frees.size() == 0 && walk_frees.size() == 0) begin
+        avail = view_free(vc);
+        if (!rogue && !avail)
+          error($sformatf("the rx's counts leave no slot for a flit sent with credit on VC %0d", vc));
+      end else begin
+        avail = 1'b1;
+        if (rogue)
+          error($sformatf("testbench: flit on VC %0d sent without credit while the rx's counts are unsettled", vc));
+      end
+      if (!rogue) avail = 1'b1;
 
       // Open-packet deadline
       gap = cyc - last_flit[vc];
@@ -462,6 +591,7 @@ package okr_ibuf_model_pkg;
         end
         open_pkt[vc] = null;
         pkt = new(next_id++, vc, f.data[31:0], cyc);
+        pkt.sess = sessions;
         all_pkts.push_back(pkt);
         pkt.received = 1;
         pkt.route = route_of(int'(f.data[19:0]));
@@ -483,6 +613,7 @@ package okr_ibuf_model_pkg;
           req   = 1'b1;
           pkt.flits.push_back(f.data);
           used[vc]++;
+          written_sess[vc]++;
           pending[vc].push_back(pkt);
           pkt.route_due = cyc + RouteDelay;
           route_q.push_back(pkt);
@@ -525,6 +656,7 @@ package okr_ibuf_model_pkg;
               write = 1'b1;
               pkt.flits.push_back(f.data);
               used[vc]++;
+              written_sess[vc]++;
               if (f.last) begin
                 pkt.last_written = 1'b1;
                 pkt.last_write_cycle = cyc;
@@ -649,6 +781,7 @@ package okr_ibuf_model_pkg;
         flit.data = pkt.flits[i];
         exp_row[queue_index].push_back(flit);
         exp_row_vc[queue_index].push_back(vc);
+        exp_row_sess[queue_index].push_back(pkt.sess);
       end
     endfunction
 
@@ -674,6 +807,8 @@ package okr_ibuf_model_pkg;
         if (pkt != null) begin
           pkt.decided = 1'b1;
           drop_pending(pkt);
+          for (int i = 0; i < pkt.flits.size(); i++)
+            walk_out.push_back(slot_out_t'{vc: pkt.vc, sess: pkt.sess});
           disc_wait.delete(keep);
         end else if (cyc - obs.cyc > DiscardSlack) begin
           error($sformatf("discard on VC %0d (open %0d) matches no bad packet", obs.vc, obs.open));
@@ -735,6 +870,7 @@ package okr_ibuf_model_pkg;
         return;
       end
       exp = exp_row[queue_index].pop_front();
+      read_out.push_back(slot_out_t'{vc: exp_row_vc[queue_index][0], sess: exp_row_sess[queue_index].pop_front()});
       read_flits[exp_row_vc[queue_index].pop_front()]++;
       if (row !== exp) begin
         error($sformatf(
@@ -750,6 +886,122 @@ package okr_ibuf_model_pkg;
       row_sent[col][vc]++;
       if (row_sent[col][vc] - row_back[col][vc] > RowDepth)
         error($sformatf("row credit overrun on column %0d VC %0d", col, vc));
+    endfunction
+
+    // FREES AND OWED CREDITS
+    // A free is matched with the oldest flit of its VC read or walked out. Its slot is residue
+    // when it was written before the session of the free.
+    function void match_frees(ref free_obs_t frees[$], ref slot_out_t outs[$], input string what);
+      int keep;
+      int found;
+      bit residue;
+      keep = 0;
+      while (frees.size() > keep) begin
+        found = -1;
+        for (int i = 0; i < outs.size(); i++) begin
+          if (outs[i].vc == frees[keep].vc) begin
+            found = i;
+            break;
+          end
+        end
+        if (found >= 0) begin
+          residue = outs[found].sess < frees[keep].sess;
+          if (frees[keep].sess >= 0 && frees[keep].sess == sessions) begin
+            if (residue) begin
+              residue_freed++;
+              residue_frees++;
+              payable++;
+              owed_known = 1'b0;
+            end else begin
+              freed_sess[frees[keep].vc]++;
+              cred_exp[frees[keep].vc]++;
+            end
+          end
+          if (frees[keep].sess >= 0 && frees[keep].residue != residue) begin
+            residue_reported_wrong++;
+            error($sformatf(
+                  "%s free on VC %0d reported residue %0d, expected %0d",
+                  what,
+                  frees[keep].vc,
+                  frees[keep].residue,
+                  residue
+                  ));
+          end
+          outs.delete(found);
+          frees.delete(keep);
+        end else if (cyc - frees[keep].cyc > FreeSlack) begin
+          error($sformatf("%s free on VC %0d matches no flit that left the buffer", what,
+                          frees[keep].vc));
+          frees.delete(keep);
+        end else begin
+          keep++;
+        end
+      end
+    endfunction
+
+    // Bounds that hold in every cycle, whatever the coalesced returns paid
+    function void check_returns(int vc);
+      longint due_hi;
+      longint owed_lo;
+      longint excess;
+      due_hi = cred_exp[vc] + frees_unmatched(vc);
+      if (cred_ret[vc] > due_hi + owed[vc])
+        error($sformatf(
+              "VC %0d credited %0d, at most %0d due and %0d owed", vc, cred_ret[vc], due_hi, owed[vc]
+              ));
+      owed_lo = 0;
+      for (int v = 0; v < NumVcs; v++) begin
+        excess = cred_ret[v] - cred_exp[v] - frees_unmatched(v);
+        if (excess > 0) owed_lo += excess;
+      end
+      if (owed_lo > payable)
+        error($sformatf(
+              "%0d owed credits returned, but only %0d slots were free at session start or freed from the residue of %0d",
+              owed_lo,
+              payable,
+              residue_start
+              ));
+      if (vc == 0 && cred_ret[0] > cred_exp[0] + frees_unmatched(0)) begin
+        for (int v = 1; v < NumVcs; v++) begin
+          if (cred_ret[v] < owed[v])
+            error($sformatf(
+                  "VC 0 was paid an owed credit while VC %0d had %0d of its %0d returned",
+                  v,
+                  cred_ret[v],
+                  owed[v]
+                  ));
+        end
+      end
+    endfunction
+
+    function void check_owed_order();
+      longint total;
+      if (payable >= OwedReserves) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (owed_paid[v] != owed_due(v))
+            error($sformatf(
+                  "VC %0d was paid %0d owed credits, %0d expected from %0d payable",
+                  v,
+                  owed_paid[v],
+                  owed_due(v),
+                  payable
+                  ));
+        end
+      end else begin
+        total = 0;
+        for (int v = 1; v < NumVcs; v++) begin
+          total += owed_paid[v];
+          if (owed_paid[v] < 0 || owed_paid[v] > Reserve)
+            error($sformatf("VC %0d was paid %0d owed credits", v, owed_paid[v]));
+        end
+        if (owed_paid[0] != 0 || total != payable)
+          error($sformatf(
+                "VCs 1 to 7 were paid %0d and VC 0 %0d owed credits, %0d payable to VCs 1 to 7",
+                total,
+                owed_paid[0],
+                payable
+                ));
+      end
     endfunction
 
     // ONE CYCLE
@@ -771,14 +1023,18 @@ package okr_ibuf_model_pkg;
         if (used[s.free_read.vc] == 0)
           error($sformatf("free on VC %0d with no slot", s.free_read.vc));
         else used[s.free_read.vc]--;
-        credit(int'(s.free_read.vc));
+        read_frees.push_back(free_obs_t'{vc: int'(s.free_read.vc), cyc: cyc,
+                                         residue: s.free_residue[0],
+                                         sess: session ? sessions : -1});
       end
       if (s.free_walk.valid) begin
         frees_walk[s.free_walk.vc]++;
         if (used[s.free_walk.vc] == 0)
           error($sformatf("free on VC %0d with no slot", s.free_walk.vc));
         else used[s.free_walk.vc]--;
-        credit(int'(s.free_walk.vc));
+        walk_frees.push_back(free_obs_t'{vc: int'(s.free_walk.vc), cyc: cyc,
+                                         residue: s.free_residue[1],
+                                         sess: session ? sessions : -1});
       end
       if (s.free_read.valid && s.free_walk.valid) hit_two_frees++;
       if ((s.free_read.valid || s.free_walk.valid) && s.wr.valid) hit_free_alloc++;
@@ -841,6 +1097,8 @@ package okr_ibuf_model_pkg;
 
       // Row bus and row credits
       if (s.row.valid) check_row(s.row);
+      match_frees(read_frees, read_out, "read");
+      match_frees(walk_frees, walk_out, "walker");
       for (int c = 0; c < MaxCols; c++) begin
         if (s.row_credit[c].valid) row_back[c][s.row_credit[c].vc]++;
       end
@@ -850,13 +1108,7 @@ package okr_ibuf_model_pkg;
         if (s.credit.count == 0) error("credit return with count 0");
         if (session || cyc <= session_end + SessionSlack) begin
           cred_ret[s.credit.vc] += s.credit.count;
-          if (cred_ret[s.credit.vc] > cred_exp[s.credit.vc])
-            error($sformatf(
-                  "VC %0d credited %0d, only %0d owed",
-                  s.credit.vc,
-                  cred_ret[s.credit.vc],
-                  cred_exp[s.credit.vc]
-                  ));
+          check_returns(int'(s.credit.vc));
         end else begin
           error($sformatf("credit on VC %0d outside a session", s.credit.vc));
         end
@@ -896,12 +1148,30 @@ package okr_ibuf_model_pkg;
             "input buffer error record cause %0d detail %0d", s.err_inbuf.cause, s.err_inbuf.detail
             ));
 
-      // Ready and session
+      // Ready and session. Only a port reset makes ready_o wait for an empty buffer.
+      if (cfg_prev.port_reset) after_port_reset = 1'b1;
       if (s.ready && !ready_prev && !session) begin
-        if (!((!cfg_prev.port_reset && !tx_busy_prev && empty_prev && !open_prev) ||
-              (!cfg_prev2.port_reset && !tx_busy_prev2 && empty_prev2 && !open_prev2)))
-          error("ready rose with port reset, tx discard, buffer contents or an open packet");
+        if (!((!cfg_prev.port_reset && !tx_busy_prev &&
+               (!after_port_reset || (empty_prev && !open_prev))) ||
+              (!cfg_prev2.port_reset && !tx_busy_prev2 &&
+               (!after_port_reset || (empty_prev2 && !open_prev2)))))
+          error($sformatf(
+                "ready rose with port reset, a tx discard, or after port reset with %0d slots held or an open packet",
+                total_used()
+                ));
+        after_port_reset = 1'b0;
       end
+      if (!session && !s.ready && !cfg_prev.port_reset && !tx_busy_prev &&
+          (!after_port_reset || (empty_prev && !open_prev)))
+        ready_wait++;
+      else ready_wait = 0;
+      if (ready_wait == ReadyBound + 1)
+        error($sformatf(
+              "ready_o still low %0d cycles after nothing held it low (%0d slots held, after port reset %0d)",
+              ReadyBound,
+              total_used(),
+              after_port_reset
+              ));
       if (session && !s.ready && !cfg_prev.port_reset && link_prev && cyc > session_start + 2)
         error("ready fell during a session");
       if (cyc > session_start + 2 && cyc > session_end + 2 && s.rx_session != session)
@@ -909,6 +1179,13 @@ package okr_ibuf_model_pkg;
 
       // Session start seen this cycle takes effect for the next flit
       if (!session && link_prev && s.ready && seen_low && !cfg_prev.port_reset) start_session();
+
+      // Owed credits paid, known once everything due has come back
+      if (session && !owed_known && settled()) begin
+        owed_known = 1'b1;
+        for (int v = 0; v < NumVcs; v++) owed_paid[v] = cred_ret[v] - cred_exp[v];
+        check_owed_order();
+      end
 
       // Shift
       flit_prev = s.flit;
@@ -953,11 +1230,18 @@ package okr_ibuf_model_pkg;
         return $sformatf("occupancy %0d, model %0d", last.occupancy, total_used());
       if (last.free_count != Slots - total_used())
         return $sformatf("free count %0d, model %0d", last.free_count, Slots - total_used());
+      if (read_frees.size() != 0 || walk_frees.size() != 0) return "frees not yet matched";
       if (session) begin
-        for (int v = 0; v < NumVcs; v++) begin
-          if (cred_ret[v] != cred_exp[v])
-            return $sformatf("VC %0d credited %0d of %0d", v, cred_ret[v], cred_exp[v]);
+        if (!settled()) begin
+          for (int v = 0; v < NumVcs; v++) begin
+            if (cred_ret[v] < cred_exp[v])
+              return $sformatf("VC %0d credited %0d of %0d", v, cred_ret[v], cred_exp[v]);
+          end
+          return $sformatf("owed credits not all paid (%0d payable of %0d owed, residue %0d)",
+                           payable, Slots, residue_left());
         end
+        if (last.residue_count != residue_left())
+          return $sformatf("residue count %0d, model %0d", last.residue_count, residue_left());
       end
       return "";
     endfunction
@@ -1008,8 +1292,8 @@ package okr_ibuf_model_pkg;
                 frees_walk[v],
                 walk_exp[v]
                 ));
-        if (session && cred_ret[v] != cred_exp[v])
-          error($sformatf("%s: VC %0d credited %0d of %0d", where, v, cred_ret[v], cred_exp[v]));
+        if (session && !settled())
+          error($sformatf("%s: VC %0d credited %0d, %0d due", where, v, cred_ret[v], cred_exp[v]));
       end
       foreach (all_pkts[i]) begin
         if (!all_pkts[i].decided && (all_pkts[i].last_written || all_pkts[i].bad))

@@ -32,6 +32,9 @@ module tb_ibuf #(
   ibuf_rel_t                  rel;
   ibuf_disc_t                 disc;
   vc_credit_t   [        1:0] free;
+  logic         [        1:0] free_residue;
+  logic         [   OccW-1:0] residue_count;
+  logic                       session_start;
   logic                       ibuf_empty;
   logic                       tx_busy;
   logic                       rx_session;
@@ -61,9 +64,12 @@ module tb_ibuf #(
       .rel_o            (rel),
       .disc_o           (disc),
       .free_i           (free),
+      .free_residue_i   (free_residue),
+      .residue_count_i  (residue_count),
       .ibuf_empty_i     (ibuf_empty),
       .tx_discard_busy_i(tx_busy),
       .rx_session_o     (rx_session),
+      .session_start_o  (session_start),
       .events_o         (ev_ingress),
       .err_o            (err_ingress)
   );
@@ -76,7 +82,10 @@ module tb_ibuf #(
       .wr_i        (wr),
       .rel_i       (rel),
       .disc_i      (disc),
+      .session_start_i(session_start),
       .free_o      (free),
+      .free_residue_o(free_residue),
+      .residue_count_o(residue_count),
       .empty_o     (ibuf_empty),
       .occupancy_o (occupancy),
       .free_count_o(free_count),
@@ -354,6 +363,7 @@ module tb_ibuf #(
   } row_slot_t;
   row_slot_t                 row_q             [MaxCols][$];
   bit          [MaxCols-1:0] row_block = '0;
+  bit                        row_hold = 1'b0;  // every column stalled, beside row_block
   int                        row_delay_min = 1;
   int                        row_delay_max = 1;
   vc_credit_t  [MaxCols-1:0] row_credit_drv;
@@ -382,7 +392,7 @@ module tb_ibuf #(
         rsp_drv = route_slot.rsp;
       end
       for (int c = 0; c < int'(NumCols); c++) begin
-        if (!row_block[c] && row_q[c].size() != 0 && row_q[c][0].due <= cyc) begin
+        if (!row_block[c] && !row_hold && row_q[c].size() != 0 && row_q[c][0].due <= cyc) begin
           row_slot = row_q[c].pop_front();
           row_credit_drv[c].valid = 1'b1;
           row_credit_drv[c].vc = VcW'(row_slot.vc);
@@ -464,6 +474,8 @@ module tb_ibuf #(
       sample.disc = disc;
       sample.free_read = free[0];
       sample.free_walk = free[1];
+      sample.free_residue = free_residue;
+      sample.residue_count = int'(residue_count);
       sample.empty = ibuf_empty;
       sample.occupancy = int'(occupancy);
       sample.free_count = int'(free_count);
@@ -517,8 +529,9 @@ module tb_ibuf #(
                                           });
       end
 
+      // A session starts with every credit held by the rx
       if (model.session && model.session_start == cyc) begin
-        for (int v = 0; v < NumVcs; v++) up_used[v] = 0;
+        for (int v = 0; v < NumVcs; v++) up_used[v] = model.owed[v];
       end
       take_credit(rx_credit);
       while (model.rogue_credits.size() != 0) up_used[model.rogue_credits.pop_front()]++;
@@ -695,10 +708,21 @@ module tb_ibuf #(
   task automatic final_checks(string where);
     model.check_counts(where);
     model.check_drained(where);
+    check_upstream(where);
+  endtask
+
+  task automatic check_upstream(string where);
     for (int v = 0; v < NumVcs; v++) begin
-      if (model.session && up_used[v] != 0)
+      if (model.session && model.owed_known && up_used[v] != model.view_of(v))
         model.error($sformatf(
-                    "%s: upstream still misses %0d credits on VC %0d", where, up_used[v], v));
+                    "%s: upstream holds %0d credits of VC %0d, the rx's view %0d",
+                    where,
+                    up_used[v],
+                    v,
+                    model.view_of(
+                        v
+                    )
+                    ));
     end
   endtask
 
@@ -1075,6 +1099,9 @@ module tb_ibuf #(
   endtask
 
   // LINK SESSIONS
+  // Released packets stay behind a stalled column across link-down, so they are the residue of
+  // the next session. ready_o rises without waiting for them, and the next session is paid only
+  // the slots that are free.
   task automatic test_link_down();
     pkt_spec_t p;
     int        a;
@@ -1108,32 +1135,37 @@ module tb_ibuf #(
     while (link_drv) @(posedge clk);
     strict_order = 1'b0;
     wait_cycles(60);
-    if (ready) model.error("ready_o high while released packets are still in the buffer");
+    if (!ready) model.error("ready_o low 60 cycles after link-down with only the residue held");
     if (model.total_used() != held)
       model.error($sformatf(
                   "buffer holds %0d slots after link-down, expected %0d", model.total_used(), held
                   ));
     expect_only(CauseLinkDown, 2);
 
-    // A tx discard in progress holds ready low after the buffer drains
-    tx_busy_drv  = 1'b1;
-    row_block[0] = 1'b0;
-    wait_quiet(600, "link_down drain");
-    wait_cycles(30);
-    if (ready) model.error("ready_o high during a tx discard");
-    tx_busy_drv = 1'b0;
-    wait_until_ready(20);
-    model.check_counts("link_down");
-    model.check_drained("link_down");
-
-    // A new session carries traffic with exact credits
+    // A session with the residue still held carries traffic with exact credits
     link_on();
     for (int i = 0; i < 12; i++) enqueue(spec(legal_vc(i % 4), DestBase + 16 + i, 1 + i % 9));
     enqueue(spec(a, DestBase + 40, 3));
     enqueue(spec(b, DestBase + 41, 3));
-    wait_quiet(1000, "link_down second session");
+    wait_quiet(1000, "link_down second session", 2'b01);
+    model.check_counts("link_down second session");
+    check_upstream("link_down second session");
+
+    // A tx discard in progress holds ready low
+    tx_busy_drv = 1'b1;
+    link_drv = 1'b0;
+    wait_cycles(40);
+    if (ready) model.error("ready_o high during a tx discard");
+    tx_busy_drv = 1'b0;
+    wait_until_ready(20);
+
+    // The residue drains in a third session
+    link_on();
+    row_block[0] = 1'b0;
+    for (int i = 0; i < 6; i++) enqueue(spec(legal_vc(i % 3), DestBase + 48 + i, 2 + i));
+    wait_quiet(2000, "link_down third session");
     expect_only(CauseLinkDown, 2);
-    expect_released(4 + 14);
+    expect_released(4 + 14 + 6);
     final_checks("link_down");
   endtask
 
@@ -1192,6 +1224,222 @@ module tb_ibuf #(
     expect_only(CauseLinkDown, 1);
     expect_released(1 + 8);
     final_checks("port_reset");
+  endtask
+
+  // CREDIT ADVERTISEMENT
+  // The upstream starts each session with every credit held. The first session leaves 200 slots
+  // behind a stalled column, so the second is paid only the 56 free slots, all on VCs 1 to 7. A
+  // packet sent on VC 0 before its credit is an overrun. As the residue drains, VCs 1 to 7 are
+  // paid the rest of their reserves and then VC 0 its reserve and pool. After port reset, ready_o
+  // waits for an empty buffer.
+  task automatic wait_settled(string where);
+    int waited;
+    waited = 0;
+    while (queued_flits() != 0 || !model.owed_known || !model.settled()) begin
+      @(posedge clk);
+      if (waited++ > 1000) begin
+        model.error($sformatf("%s: the rx's credits did not settle", where));
+        finish_test();
+      end
+    end
+    wait_cycles(4);
+  endtask
+
+  task automatic test_advertise();
+    pkt_spec_t p;
+    port_cfg_t c;
+    int        a;
+    int        b;
+    int        z;
+    int        held;
+    c = default_cfg();
+    c.dest_limit = 20'h01000;
+    start_test(c);
+    a = legal_vc(0);
+    b = legal_vc(1);
+    z = legal_vc(2);
+    set_route(20'h00400, 1'b1, 0, 0, 0, CauseNone);
+    for (int i = 0; i < 16; i++) set_route(DestBase + 20'h40 + 20'(i), 1'b1, 1, 1, i % NumVcs, CauseNone);
+    row_block[0] = 1'b1;
+
+    // Session 1 leaves 200 slots behind the stalled column
+    use_row_credits();
+    fill_held(a, Reserve + Shared);
+    fill_held(b, 7);
+    wait_quiet(3000, "advertise fill", 2'b01);
+    held = model.total_used();
+    if (held != 200) model.error($sformatf("advertise fill holds %0d slots, 200 expected", held));
+    link_drv = 1'b0;
+    wait_cycles(3);
+    wait_until_ready(ReadyBound + 4);
+
+    // Session 2 is paid the free slots only
+    link_on();
+    wait_settled("advertise second session");
+    metrics.push_back($sformatf(
+                      "METRIC advertise residue=%0d payable=%0d vc0_paid=%0d vc1_paid=%0d vc7_paid=%0d",
+                      model.residue_start,
+                      model.payable,
+                      model.owed_paid[0],
+                      model.owed_paid[1],
+                      model.owed_paid[7]
+                      ));
+    if (model.residue_start != held || model.payable != Slots - held)
+      model.error($sformatf(
+                  "session started with residue %0d and %0d payable, expected %0d and %0d",
+                  model.residue_start,
+                  model.payable,
+                  held,
+                  Slots - held
+                  ));
+
+    // Sent before its credit, the packet finds no slot
+    p = spec(a, DestBase, 2);
+    p.rogue = 1'b1;
+    enqueue(p);
+    wait_settled("advertise overrun");
+    expect_only(CauseOverrun, 1);
+
+    // Traffic within the credits paid. VC a waits for its credits.
+    for (int i = 0; i < 6; i++) enqueue(spec((i % 2) ? z : b, DestBase + 20'h40 + 20'(i), 1 + i));
+    for (int i = 0; i < 3; i++) enqueue(spec(a, DestBase + 20'h48 + 20'(i), 9 - i));
+    wait_cycles(300);
+    if (txq[a].size() == 0) model.error("testbench: VC 0 sent with no credit returned");
+
+    // The residue drains and pays VCs 1 to 7, then VC 0
+    row_block[0] = 1'b0;
+    wait_quiet(5000, "advertise drain");
+    final_checks("advertise drain");
+
+    // After port reset ready_o waits for an empty buffer
+    row_block[0] = 1'b1;
+    fill_held(b, 20);
+    wait_quiet(2000, "advertise port reset fill", 2'b01);
+    cfg_drv.port_reset = 1'b1;
+    wait_cycles(6);
+    link_drv = 1'b0;
+    wait_cycles(10);
+    cfg_drv.port_reset = 1'b0;
+    wait_cycles(60);
+    if (ready)
+      model.error($sformatf("ready_o high after port reset with %0d slots held", model.total_used()));
+    row_block[0] = 1'b0;
+    wait_until_ready(3000);
+    link_on();
+    wait_settled("advertise after port reset");
+    if (model.residue_start != 0 || model.payable != Slots)
+      model.error($sformatf(
+                  "session after port reset started with residue %0d", model.residue_start));
+    for (int i = 0; i < 2; i++) enqueue(spec(legal_vc(i), DestBase + 20'h50 + 20'(i), 5));
+    wait_quiet(2000, "advertise");
+    expect_only(CauseOverrun, 1);
+    expect_released(24 + 9 + 3 + 2);
+    final_checks("advertise");
+  endtask
+
+  // HEADER FAULTS BY VC STATE
+  // Header faults on a VC that discards the rest of a poisoned packet, on a VC with an open
+  // packet (which they truncate), and a bad VC by mask on an open and on a discarding VC.
+  task automatic test_discard_faults();
+    pkt_spec_t p;
+    port_cfg_t c;
+    int        a;
+    int        b;
+    int        d;
+    c = default_cfg();
+    c.dest_limit = 20'h01000;
+    start_test(c);
+    a = legal_vc(0);
+    b = legal_vc(1);
+    d = legal_vc(2);
+    for (int open = 0; open < 2; open++) begin
+      for (int k = 0; k < 3; k++) begin
+        p = spec(open ? b : a, DestBase + 20'(8 * open + k), 6);
+        if (!open) p.poison_at = 1;
+        p.sent = 3;
+        enqueue(p);
+        p = spec(open ? b : a, DestBase + 20'h20 + 20'(8 * open + k), 2);
+        case (k)
+          0:       p.bad_check = 1'b1;
+          1:       p.dest = 20'h02000 + 20'(k);
+          default: p.poison_at = 0;
+        endcase
+        enqueue(p);
+        enqueue(spec(open ? b : a, DestBase + 20'h40 + 20'(8 * open + k), 3));
+        wait_quiet(500, "discard_faults");
+      end
+    end
+
+    // Bad VC by mask on an open VC, then on a discarding VC
+    for (int open = 0; open < 2; open++) begin
+      p = spec(d, DestBase + 20'h60 + 20'(open), 6);
+      if (!open) p.poison_at = 1;
+      p.sent = 3;
+      enqueue(p);
+      while (queued_flits() != 0) @(posedge clk);
+      cfg_drv.legal_vcs[d] = 1'b0;
+      wait_cycles(6);
+      enqueue(spec(d, DestBase + 20'h64 + 20'(open), 2));
+      while (queued_flits() != 0) @(posedge clk);
+      wait_cycles(6);
+      cfg_drv.legal_vcs[d] = 1'b1;
+      wait_cycles(6);
+      enqueue(spec(d, DestBase + 20'h68 + 20'(open), 4));
+      wait_quiet(500, "discard_faults bad VC");
+    end
+    expect_only(CausePoison, 6, CauseHdrCheck, 2, CauseDestRange, 2, CauseTruncation, 4,
+                CauseBadVc, 2);
+    expect_released(8);
+    final_checks("discard_faults");
+  endtask
+
+  // OVERRUN ON AN OPEN VC
+  // VC a's last slots go to an open packet, with the shared pool held by VC b. A header sent
+  // without credit then truncates the open packet and is an overrun, and later a payload flit
+  // sent without credit is an overrun of its own packet.
+  task automatic test_overrun_open();
+    pkt_spec_t p;
+    port_cfg_t c;
+    int        a;
+    int        b;
+    c = default_cfg();
+    c.dest_limit = 20'h01000;
+    start_test(c);
+    a = legal_vc(0);
+    b = legal_vc(1);
+    set_route(20'h00400, 1'b1, 0, 0, 0, CauseNone);
+    row_block[0] = 1'b1;
+    use_row_credits();
+    fill_held(b, Reserve + Shared);
+    fill_held(a, Reserve - 3);
+    wait_quiet(3000, "overrun_open fill", 2'b01);
+
+    // Header overrun on an open VC
+    p = spec(a, DestBase, 6);
+    p.sent = 3;
+    enqueue(p);
+    wait_settled("overrun_open open packet");
+    p = spec(a, DestBase + 1, 1);
+    p.rogue = 1'b1;
+    enqueue(p);
+    wait_quiet(500, "overrun_open header", 2'b01);
+    expect_only(CauseTruncation, 1, CauseOverrun, 1);
+
+    // Payload overrun
+    p = spec(a, DestBase + 2, 6);
+    p.sent = 3;
+    enqueue(p);
+    wait_settled("overrun_open second packet");
+    stray(a, 1, 1'b0, 1'b1);
+    wait_settled("overrun_open payload");
+    stray(a, 1, 1'b1, 1'b0);
+    wait_quiet(500, "overrun_open payload", 2'b01);
+    row_block[0] = 1'b0;
+    enqueue(spec(a, DestBase + 3, 4));
+    wait_quiet(3000, "overrun_open");
+    expect_only(CauseTruncation, 1, CauseOverrun, 2);
+    expect_released(24 + 1);
+    final_checks("overrun_open");
   endtask
 
   // RESERVATION BOUNDARY
@@ -1654,20 +1902,35 @@ module tb_ibuf #(
   // Link sessions: the link goes down with packets open, sometimes after a pause in which
   // every route result comes in, the rest of the upstream queues is lost, and the link comes
   // back once the buffer has drained.
+  // Every other session end, the output side stalls a while before link-down and stays stalled
+  // into the next session, so released packets are left as its residue.
+  int residue_max = 0;
+
   task automatic cycle_sessions();
+    bit hold;
     while (!random_done) begin
       wait_cycles(1500 + below(1500));
       if (random_done) break;
+      hold = below(2);
+      if (hold) begin
+        row_hold = 1'b1;
+        wait_cycles(below(150));
+      end
       tx_hold = 1'b1;
       wait_cycles(below(2) * 10);
       link_drv = 1'b0;
       for (int v = 0; v < NumVcs; v++) txq[v].delete();
       wait_cycles(3);
-      wait_until_ready(5000);
+      wait_until_ready(ReadyBound + 8);
       link_drv = 1'b1;
       while (!model.session) @(posedge clk);
+      if (model.residue_start > residue_max) residue_max = model.residue_start;
       wait_cycles(4);
       tx_hold = 1'b0;
+      if (hold) begin
+        wait_cycles(100 + below(400));
+        row_hold = 1'b0;
+      end
     end
   endtask
 
@@ -1761,6 +2024,7 @@ module tb_ibuf #(
     end
     random_done = 1'b1;
     row_block   = '0;
+    wait (!row_hold);
     wait_quiet(20000, "random drain");
     final_checks("random");
     metrics.push_back($sformatf(
@@ -1810,14 +2074,19 @@ module tb_ibuf #(
             CauseLinkDown
         ) == 0 || model.sessions < 3)))
       model.error("random traffic missed a fault class");
-    if (sessions)
+    if (sessions) begin
       metrics.push_back($sformatf(
-                        "METRIC random_sessions sessions=%0d linkdown=%0d",
+                        "METRIC random_sessions sessions=%0d linkdown=%0d residue_max=%0d residue_frees=%0d",
                         model.sessions,
                         model.count_of(
                             CauseLinkDown
-                        )
+                        ),
+                        residue_max,
+                        model.residue_frees
                         ));
+      if (residue_max == 0 || model.residue_frees == 0)
+        model.error("no session started with a residue");
+    end
   endtask
 
   // MAIN
@@ -1865,6 +2134,9 @@ module tb_ibuf #(
       "hazards":          test_hazards();
       "latency":          test_latency();
       "reset_mid":        test_reset_mid();
+      "advertise":        test_advertise();
+      "discard_faults":   test_discard_faults();
+      "overrun_open":     test_overrun_open();
       "random":           test_random(1'b0);
       default:            model.error($sformatf("unknown test %s", test_name));
     endcase

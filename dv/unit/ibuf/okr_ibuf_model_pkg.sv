@@ -22,8 +22,9 @@ package okr_ibuf_model_pkg;
   // A flit this close to an open-packet deadline has no specified outcome.
   localparam int TimeoutGuard = 2;
 
-  // Owed credits of a session: every reserve, and the shared pool on VC 0
-  localparam int OwedReserves = (NumVcs - 1) * Reserve;
+  // Owed credits of a session are paid in a fixed order: the reserves of VCs 0 to 7, then the
+  // shared pool on VC 0.
+  localparam int OwedReserves = NumVcs * Reserve;
 
   // A free reaches free_o within this many cycles of its flit on the row bus or of its discard.
   localparam int FreeSlack = 8;
@@ -242,6 +243,7 @@ package okr_ibuf_model_pkg;
     longint residue_reported_wrong;
     bit after_port_reset;
     int ready_wait;
+    longint ready_fall_by;  // a session ended by link-down takes ready_o low by this cycle
 
     // Session and credits
     bit session;
@@ -375,6 +377,7 @@ package okr_ibuf_model_pkg;
       residue_reported_wrong = 0;
       after_port_reset = 1'b1;
       ready_wait = 0;
+      ready_fall_by = -1;
       session = 1'b0;
       seen_low = 1'b1;
       session_start = 0;
@@ -462,10 +465,14 @@ package okr_ibuf_model_pkg;
       return returned == due;
     endfunction
 
-    // Owed credits paid by VC once all that the buffer allows is paid: VCs 1 to 7 first.
+    // Owed credits paid on a VC once all that the buffer allows is paid
     function longint owed_due(int vc);
-      if (payable >= OwedReserves) return (vc == 0) ? payable - OwedReserves : Reserve;
-      return -1;
+      longint paid;
+      paid = payable - longint'(vc * Reserve);
+      if (paid < 0) paid = 0;
+      if (paid > Reserve) paid = Reserve;
+      if (vc == 0 && payable > OwedReserves) paid += payable - OwedReserves;
+      return paid;
     endfunction
 
     function int residue_left();
@@ -945,9 +952,15 @@ package okr_ibuf_model_pkg;
       longint owed_lo;
       longint excess;
       due_hi = cred_exp[vc] + frees_unmatched(vc);
-      if (cred_ret[vc] > due_hi + owed[vc])
+      if (cred_ret[vc] > due_hi + owed_due(vc))
         error($sformatf(
-              "VC %0d credited %0d, at most %0d due and %0d owed", vc, cred_ret[vc], due_hi, owed[vc]
+              "VC %0d credited %0d, at most %0d due and %0d owed credits payable",
+              vc,
+              cred_ret[vc],
+              due_hi,
+              owed_due(
+                  vc
+              )
               ));
       owed_lo = 0;
       for (int v = 0; v < NumVcs; v++) begin
@@ -961,44 +974,32 @@ package okr_ibuf_model_pkg;
               payable,
               residue_start
               ));
-      if (vc == 0 && cred_ret[0] > cred_exp[0] + frees_unmatched(0)) begin
-        for (int v = 1; v < NumVcs; v++) begin
-          if (cred_ret[v] < owed[v])
+      // An owed credit surely paid on a VC needs every reserve before it in the order paid
+      excess = cred_ret[vc] - cred_exp[vc] - frees_unmatched(vc);
+      if (vc == 0) excess -= Reserve;
+      if (excess > 0) begin
+        for (int v = 0; v < ((vc == 0) ? NumVcs : vc); v++) begin
+          if (cred_ret[v] < Reserve)
             error($sformatf(
-                  "VC 0 was paid an owed credit while VC %0d had %0d of its %0d returned",
+                  "VC %0d was paid an owed credit while VC %0d had %0d returned, short of its reserve",
+                  vc,
                   v,
-                  cred_ret[v],
-                  owed[v]
+                  cred_ret[v]
                   ));
         end
       end
     endfunction
 
     function void check_owed_order();
-      longint total;
-      if (payable >= OwedReserves) begin
-        for (int v = 0; v < NumVcs; v++) begin
-          if (owed_paid[v] != owed_due(v))
-            error($sformatf(
-                  "VC %0d was paid %0d owed credits, %0d expected from %0d payable",
-                  v,
-                  owed_paid[v],
-                  owed_due(v),
-                  payable
-                  ));
-        end
-      end else begin
-        total = 0;
-        for (int v = 1; v < NumVcs; v++) begin
-          total += owed_paid[v];
-          if (owed_paid[v] < 0 || owed_paid[v] > Reserve)
-            error($sformatf("VC %0d was paid %0d owed credits", v, owed_paid[v]));
-        end
-        if (owed_paid[0] != 0 || total != payable)
+      for (int v = 0; v < NumVcs; v++) begin
+        if (owed_paid[v] != owed_due(v))
           error($sformatf(
-                "VCs 1 to 7 were paid %0d and VC 0 %0d owed credits, %0d payable to VCs 1 to 7",
-                total,
-                owed_paid[0],
+                "VC %0d was paid %0d owed credits, %0d expected from %0d payable",
+                v,
+                owed_paid[v],
+                owed_due(
+                    v
+                ),
                 payable
                 ));
       end
@@ -1015,7 +1016,15 @@ package okr_ibuf_model_pkg;
 
       // Session
       if (!link_prev) seen_low = 1'b1;
-      if (session && (!link_prev || cfg_prev.port_reset)) end_session();
+      if (session && (!link_prev || cfg_prev.port_reset)) begin
+        if (!cfg_prev.port_reset) ready_fall_by = cyc + 2;
+        end_session();
+      end
+      if (!s.ready) ready_fall_by = -1;
+      if (ready_fall_by >= 0 && cyc >= ready_fall_by) begin
+        error("ready_o still high two cycles after the session ended");
+        ready_fall_by = -1;
+      end
 
       // Frees
       if (s.free_read.valid) begin

@@ -1228,10 +1228,10 @@ module tb_ibuf #(
 
   // CREDIT ADVERTISEMENT
   // The upstream starts each session with every credit held. The first session leaves 200 slots
-  // behind a stalled column, so the second is paid only the 56 free slots, all on VCs 1 to 7. A
-  // packet sent on VC 0 before its credit is an overrun. As the residue drains, VCs 1 to 7 are
-  // paid the rest of their reserves and then VC 0 its reserve and pool. After port reset, ready_o
-  // waits for an empty buffer.
+  // behind a stalled column, so the second is paid only the 56 free slots: VC 0's reserve, the
+  // reserves of VCs 1 to 5 and two credits of VC 6. Once VC 0 has used what it was paid, a packet
+  // it sends before its next credit is an overrun. As the residue drains, the reserves of VCs 6
+  // and 7 are paid and then VC 0's pool. After port reset, ready_o waits for an empty buffer.
   task automatic wait_settled(string where);
     int waited;
     waited = 0;
@@ -1293,7 +1293,10 @@ module tb_ibuf #(
                   Slots - held
                   ));
 
-    // Sent before its credit, the packet finds no slot
+    // VC 0 uses up what it was paid, and a packet sent before its next credit finds no slot
+    enqueue(spec(a, 20'h00400, Reserve));
+    wait_settled("advertise VC 0 credits used");
+    if (txq[a].size() != 0) model.error("testbench: VC 0 could not use the credits it was paid");
     p = spec(a, DestBase, 2);
     p.rogue = 1'b1;
     enqueue(p);
@@ -1333,7 +1336,7 @@ module tb_ibuf #(
     for (int i = 0; i < 2; i++) enqueue(spec(legal_vc(i), DestBase + 20'h50 + 20'(i), 5));
     wait_quiet(2000, "advertise");
     expect_only(CauseOverrun, 1);
-    expect_released(24 + 9 + 3 + 2);
+    expect_released(24 + 1 + 9 + 3 + 2);
     final_checks("advertise");
   endtask
 

@@ -851,7 +851,7 @@ module tb_swout #(
     for (int o = 0; o < NumRows; o++) begin
       if (sink_q[o].size() != 0) return 1'b0;
       for (int v = 0; v < NumVcs; v++) begin
-        if (sink_ready[o][v] != 0 || model.sink[o].outstanding[v] != 0) return 1'b0;
+        if (sink_ready[o][v] != 0 || model.sink[o].outstanding[v] != sink_held[o][v]) return 1'b0;
         for (int r = 0; r < NumRows; r++) if (model.col_inflight[r][o][v] != 0) return 1'b0;
       end
     end
@@ -1909,9 +1909,10 @@ module tb_swout #(
   endtask
 
   // CREDITS STILL OWED
-  // Credits the neighbor still owes count as outstanding. VC 0 keeps part of its pool owed while
-  // VC 2 carries traffic, so VC 0 alone drains, and a payment ends the drain. A VC with no
-  // traffic that is owed part of its reserve drains as well, and link-up ends that drain.
+  // Owed credits alone never run the watchdog. VC 0 stays owed part of its pool while VCs 0 and
+  // 2 carry traffic, and VC 5 stays owed part of its reserve with no traffic, and nothing drains.
+  // When every credit of VC 0 is held, a VC 0 packet waits, and with no return on any VC the
+  // watchdog drains it. The payment then ends the drain.
   task automatic test_owed_drain();
     int     out_row;
     int     a;
@@ -1920,7 +1921,7 @@ module tb_swout #(
     int     ids      [$];
     longint start;
     longint released;
-    longint limit;
+    longint last_return;
     start_test();
     out_row = 2 % NumRows;
     timeout = 200;
@@ -1931,105 +1932,88 @@ module tb_swout #(
     links_up();
     a = input_at(1, 0);
     b = input_at(3, 2);
-    add_flow(a, out_row, 2);
-    set_source(a, 9'b111111111, -1, 3);
 
-    // VC 0 drains once its last payment is a timeout old
+    // Part of VC 0's pool owed, traffic on VCs 0 and 2
+    add_flow(a, out_row, 2);
+    add_flow(a, out_row, 0);
+    set_source(a, 9'b111111111, 60, 3);
+    wait_cycles(4 * timeout);
+    if (drain[out_row] != 0)
+      model.error($sformatf("drain %b with only owed credits outstanding", drain[out_row]));
+    wait_quiet(5000, "owed_drain traffic");
+    if (drain[out_row] != 0)
+      model.error($sformatf("drain %b with only owed credits outstanding", drain[out_row]));
+
+    // Part of VC 5's reserve owed, no traffic
+    link_drv[out_row] = 1'b0;
+    wait_cycles(10);
+    owe_hold_vc[out_row] = 5;
+    owe_hold[out_row] = 3;
+    link_drv[out_row] = 1'b1;
+    wait_cycles(4 * timeout);
+    if (drain[out_row] != 0)
+      model.error($sformatf("drain %b with only owed credits outstanding", drain[out_row]));
+
+    // Every credit of VC 0 held: its packets wait and drain
+    link_drv[out_row] = 1'b0;
+    wait_cycles(10);
+    owe_hold_vc[out_row] = 0;
+    owe_hold[out_row] = VcReserve + SharedSlots;
+    link_drv[out_row] = 1'b1;
+    wait_cycles(50);
+    for (int k = 0; k < 4; k++) ids.push_back(inject(b, out_row, 0, 1 + 2 * k, 0));
     start = cyc;
     while (!drain[out_row][0]) begin
       @(posedge clk);
       if (cyc - start > 4 * timeout + 1000) begin
-        model.error("VC 0 did not drain while the neighbor owed it credits");
+        model.error("VC 0 packets waiting for credits held by the neighbor did not drain");
         finish_test();
       end
     end
-    limit = model.sink[out_row].last_return[0] + timeout + 64;
-    if (drain_rise[out_row][0] > limit || drain_rise[out_row][0] < model.sink[out_row].last_return[0] + timeout)
+    last_return = link_up_at[out_row];
+    for (int v = 0; v < NumVcs; v++)
+      if (model.sink[out_row].last_return[v] > last_return) last_return = model.sink[out_row].last_return[v];
+    if (drain_rise[out_row][0] > last_return + timeout + 64 || drain_rise[out_row][0] < last_return + timeout)
       model.error($sformatf(
-                  "VC 0 entered drain %0d cycles after its last payment, timeout %0d",
-                  drain_rise[out_row][0] - model.sink[out_row].last_return[0],
+                  "VC 0 entered drain %0d cycles after the last return, timeout %0d",
+                  drain_rise[out_row][0] - last_return,
                   timeout
                   ));
     metrics.push_back($sformatf(
-                      "METRIC owed_drain vc0_drain_after_last_payment=%0d limit=%0d",
-                      drain_rise[out_row][0] - model.sink[out_row].last_return[0],
+                      "METRIC owed_drain vc0_drain_after_last_return=%0d limit=%0d",
+                      drain_rise[out_row][0] - last_return,
                       timeout + 64
                       ));
-
-    // VC 0 packets are discarded whole, VC 2 flows on
-    for (int k = 0; k < 4; k++) ids.push_back(inject(b, out_row, 0, 1 + 2 * k, 0));
-    wait_cycles(200);
+    wait_cycles(100);
     if (model.count_of(out_row, CauseDrain) != 4)
       model.error($sformatf(
-                  "%0d drain counts for 4 VC 0 packets sent in drain",
-                  model.count_of(out_row, CauseDrain)
-                  ));
-    if (drain[out_row][2]) model.error("VC 2 drained while its credits flowed");
+                  "%0d drain counts for 4 VC 0 packets", model.count_of(out_row, CauseDrain)));
 
-    // The owed credits come back
+    // The payment ends the drain
     release_hold(out_row);
     released = cyc;
     start = cyc;
     while (drain[out_row][0]) begin
       @(posedge clk);
       if (cyc - start > 200) begin
-        model.error("VC 0 drain did not end when the owed credits came back");
+        model.error("VC 0 drain did not end when its credits came back");
         finish_test();
       end
     end
     if (cyc > released + 64)
       model.error($sformatf("VC 0 drain ended %0d cycles after the payment", cyc - released));
     for (int k = 0; k < 4; k++) ids.push_back(inject(b, out_row, 0, 9 - 2 * k, 0));
-    wait_cycles(300);
+    wait_quiet(5000, "owed_drain");
+    final_checks("owed_drain");
     for (int k = 4; k < 8; k++) begin
       if (model.pkts[ids[k]].tail_cycle < 0)
         model.error($sformatf("VC 0 packet %0d sent after the payment was not delivered", ids[k]));
     end
-
-    // VC 5 carries nothing but is owed part of its reserve
-    stop_sources();
-    wait_quiet(5000, "owed_drain traffic");
-    link_drv[out_row] = 1'b0;
-    wait_cycles(10);
-    owe_hold_vc[out_row] = 5;
-    owe_hold[out_row] = 3;
-    link_drv[out_row] = 1'b1;
-    start = cyc;
-    while (!drain[out_row][5]) begin
-      @(posedge clk);
-      if (cyc - start > 4 * timeout + 1000) begin
-        model.error("VC 5 did not drain while the neighbor owed it 3 credits");
-        finish_test();
-      end
-    end
-    if (drain_rise[out_row][5] > model.sink[out_row].last_return[5] + timeout + 64)
-      model.error($sformatf(
-                  "VC 5 entered drain %0d cycles after its last payment",
-                  drain_rise[out_row][5] - model.sink[out_row].last_return[5]
-                  ));
-    if (drain[out_row][0] || drain[out_row][2])
-      model.error($sformatf("VCs paid in full drained (drain %b)", drain[out_row]));
-
-    // Link-up ends the drain, and the new session pays in full
-    link_drv[out_row] = 1'b0;
-    wait_cycles(10);
-    owe_hold[out_row] = 0;
-    link_drv[out_row] = 1'b1;
-    start = cyc;
-    while (drain[out_row] != 0) begin
-      @(posedge clk);
-      if (cyc - start > 64) begin
-        model.error($sformatf("drain %b still set %0d cycles after link-up", drain[out_row], cyc - start));
-        finish_test();
-      end
-    end
-    for (int k = 0; k < 3; k++) ids.push_back(inject(b, out_row, 5, 9, 0));
-    wait_quiet(5000, "owed_drain");
-    final_checks("owed_drain");
     if (model.missing[out_row] != 4)
-      model.error($sformatf("%0d packets discarded, the 4 sent in drain expected", model.missing[out_row]));
+      model.error($sformatf("%0d packets discarded, the 4 sent with VC 0's credits held expected",
+                            model.missing[out_row]));
     for (int k = 0; k < model.pkts.size(); k++) begin
-      if (model.pkts[k].missing && model.pkts[k].vc != 0)
+      if (model.pkts[k].missing && k != ids[0] && k != ids[1] && k != ids[2] && k != ids[3])
         model.error($sformatf("VC %0d packet %0d was discarded", model.pkts[k].vc, k));
     end
   endtask

@@ -2366,6 +2366,7 @@ module tb_swout #(
           wait_cycles(20 + below(500));
           cfg_drv[o].ds_reserve = 8'(1 + below(9));
           cfg_drv[o].ds_shared = OccW'(9 - int'(cfg_drv[o].ds_reserve) + below(40));
+          wait_cycles(4);
           link_drv[o] = 1'b1;
         end
         default: cfg_drv[o].drain_clear = NumVcs'(rnd());

@@ -12,10 +12,23 @@ package okr_bfm_pkg;
     CreditStop
   } credit_policy_e;
 
+  // How a sink pays back the 256 credits it owes the router at session start
+  typedef enum int {
+    AdvertiseSpecOrder,  // the rx's order: VC 0's reserve, VCs 1 to 7, VC 0's shared pool
+    AdvertiseRandom,     // random VC and count, with gaps
+    AdvertiseTrickle,    // every VC in turn, 1 to 4 at a time
+    AdvertiseLate        // spec order after a delay
+  } advertise_e;
+
+  // A session end gives ready_o two cycles to fall and one low cycle. We allow it this many
+  // cycles from link_up_i falling to ready_o high again. The specification states no upper
+  // figure, so this is a testbench bound.
+  localparam int unsigned ReadyBackCycles = 8;
+
   // RX AGENT
   // Plays the upstream transmitter. It starts a packet only when its credits cover every flit,
   // with a reserve per VC used first and one shared pool beyond it, as the router's input
-  // buffer accounts them.
+  // buffer accounts them. Each session starts with every credit held by the router.
   class okr_rx_agent;
     int unsigned     port;
     okr_rng          rng;
@@ -33,6 +46,7 @@ package okr_bfm_pkg;
     int unsigned     gap_percent;
     int unsigned     settle_cycles;
     bit              want_up;
+    bit              paused;  // no packet starts
     bit              ready_may_fall;  // the test sets port reset, which ends the session
     bit              link_up;
     longint unsigned up_cycle;
@@ -41,11 +55,22 @@ package okr_bfm_pkg;
     int unsigned     send_pointer;
     longint unsigned sent_flits;
     longint unsigned credits_back;
+    int unsigned     sessions;
+    int              taken       [NumVcs];  // credits used in this session
+    int              returned    [NumVcs];  // credits returned in this session
+    bit              order_reported;
+    bit              ready_low_seen;  // ready_o was low after the last session end
+    bit              ready_watch;
+    longint unsigned ready_back_worst;
 
     function new(int unsigned port_index, okr_scoreboard scoreboard, bit [63:0] seed);
       port = port_index;
       sb = scoreboard;
       rng = new(seed ^ (64'(port_index) << 32) ^ 64'h52580000);
+      sessions = 0;
+      ready_low_seen = 1'b1;
+      ready_watch = 1'b0;
+      ready_back_worst = 0;
       reserve = VcReserve;
       shared = SharedSlots;
       num_active = 0;
@@ -53,6 +78,7 @@ package okr_bfm_pkg;
       gap_percent = 0;
       settle_cycles = 4;
       want_up = 1'b0;
+      paused = 1'b0;
       ready_may_fall = 1'b0;
       link_up = 1'b0;
       up_cycle = 0;
@@ -93,6 +119,18 @@ package okr_bfm_pkg;
       return 1'b1;
     endfunction
 
+    function int held_total();
+      int total;
+      total = 0;
+      for (int v = 0; v < NumVcs; v++) total += outstanding[v];
+      return total;
+    endfunction
+
+    // The router's advertisement at session start: every reserve, and the shared pool on VC 0
+    function int advertised(int unsigned vc);
+      return int'(reserve) + (vc == 0 ? int'(shared) : 0);
+    endfunction
+
     function int shared_in_use();
       int total;
       total = 0;
@@ -111,11 +149,33 @@ package okr_bfm_pkg;
       return shared_in_use() + (shared_after - shared_before) <= int'(shared);
     endfunction
 
+    // Owed credits are paid in a fixed order: VC 0's reserve, the reserves of VCs 1 to 7, then
+    // VC 0's shared pool. Returns are coalesced with the credits of the session's own flits,
+    // so only a bound is checked: returns beyond the credits taken on a VC are owed credits,
+    // and none may be paid before every reserve ahead of it in the order.
+    function void check_pay_order();
+      int paid_at_least;
+      for (int v = 0; v < NumVcs; v++) begin
+        paid_at_least = returned[v] - taken[v];
+        if (v == 0) paid_at_least -= int'(reserve);
+        if (paid_at_least <= 0) continue;
+        for (int ahead = 0; ahead < (v == 0 ? NumVcs : v); ahead++) begin
+          if (ahead != v && returned[ahead] < int'(reserve) && !order_reported) begin
+            order_reported = 1'b1;
+            dv_error($sformatf("rx %0d: owed credits paid on vc %0d before the reserve of vc %0d (%0d returned there)",
+                               port, v, ahead, returned[ahead]));
+          end
+        end
+      end
+    endfunction
+
     // Packets cut by the link-down are lost. Packets not begun go back to the head of their
     // queue for the next session.
     function void take_down(longint unsigned cycle);
       down_cycle = cycle;
       sb.link_downs[port]++;
+      ready_low_seen = 1'b0;
+      ready_watch = !ready_may_fall;
       for (int v = 0; v < NumVcs; v++) begin
         if (active[v] != null) begin
           if (position[v] == 0) queue[v].push_front(active[v]);
@@ -161,24 +221,54 @@ package okr_bfm_pkg;
           outstanding[credit.vc] -= int'(credit.count);
         end
         credits_back += credit.count;
+        returned[credit.vc] += int'(credit.count);
+        check_pay_order();
+      end
+
+      // Ready after a session end
+      // link_up_i fell at the router one cycle after the tick that dropped it, and this tick
+      // sees the ready_o of the cycle before.
+      if (!ready) ready_low_seen = 1'b1;
+      if (ready_may_fall) ready_watch = 1'b0;
+      if (ready_watch) begin
+        longint elapsed;
+        elapsed = longint'(cycle) - longint'(down_cycle) - 2;
+        if (ready && ready_low_seen) begin
+          ready_watch = 1'b0;
+          if (elapsed > longint'(ready_back_worst)) ready_back_worst = elapsed;
+        end else if (elapsed > longint'(ReadyBackCycles)) begin
+          ready_watch = 1'b0;
+          dv_error($sformatf("rx %0d: ready_o %s %0d cycles after the session ended", port,
+                             choose(ready_low_seen, "not back", "did not fall"), ReadyBackCycles));
+        end
       end
 
       // Link session
       // The router samples link_up with the ready_o of the cycle before, which this tick sees
       // now. If ready_o fell as the link came up, no session started and the link goes down
-      // again. A fall later in the session breaks the interface.
-      if (!link_up && want_up && ready) begin
+      // again. A fall later in the session breaks the interface. After a session end the link
+      // layer waits to see ready_o low, because it stays high for two cycles after link_up_i.
+      if (!link_up && want_up && ready && ready_low_seen) begin
         link_up  = 1'b1;
         up_cycle = cycle;
-        for (int v = 0; v < NumVcs; v++) outstanding[v] = 0;
+        sessions++;
+        for (int v = 0; v < NumVcs; v++) begin
+          outstanding[v] = advertised(v);
+          taken[v] = 0;
+          returned[v] = 0;
+        end
+        order_reported = 1'b0;
       end else if (link_up && !want_up) begin
         link_up = 1'b0;
         take_down(cycle);
       end else if (link_up && !ready) begin
         link_up = 1'b0;
         take_down(cycle);
-        if (cycle <= up_cycle + 1) sb.link_downs[port]--;  // no session was made
-        else if (!ready_may_fall) dv_error($sformatf("rx %0d: ready_o fell during a session", port));
+        ready_watch = 1'b0;
+        if (cycle <= up_cycle + 1) begin
+          sb.link_downs[port]--;  // no session was made
+          sessions--;
+        end else if (!ready_may_fall) dv_error($sformatf("rx %0d: ready_o fell during a session", port));
       end
       link_up_out = link_up;
       if (!link_up || cycle < up_cycle + settle_cycles) return;
@@ -186,11 +276,12 @@ package okr_bfm_pkg;
       // Packet starts
       for (int i = 0; i < NumVcs; i++) begin
         vc = (start_pointer + i) % NumVcs;
-        if (active[vc] == null && queue[vc].size() != 0 && num_active < max_active &&
+        if (active[vc] == null && queue[vc].size() != 0 && num_active < max_active && !paused &&
             (queue[vc][0].ignore_credits || can_start(vc, queue[vc][0].nflits))) begin
           active[vc]   = queue[vc].pop_front();
           position[vc] = 0;
           outstanding[vc] += int'(active[vc].nflits - active[vc].uncredited);
+          taken[vc] += int'(active[vc].nflits - active[vc].uncredited);
           num_active++;
         end
       end
@@ -226,7 +317,9 @@ package okr_bfm_pkg;
 
   // TX AGENT
   // Plays the downstream receiver. It holds one credit per flit received until its policy
-  // returns it, and checks framing per VC, poison and the router's use of the credits.
+  // returns it, and checks framing per VC, poison and the router's use of the credits. At
+  // each session start it owes the router the reserve of every VC and the shared pool on
+  // VC 0, and pays them back in the order of its advertise mode.
   class okr_tx_agent;
     int unsigned     port;
     okr_rng          rng;
@@ -254,6 +347,11 @@ package okr_bfm_pkg;
     longint unsigned flits_seen;
     longint unsigned pkts_seen;
     longint unsigned last_credit    [NumVcs];
+    advertise_e      advertise;
+    int              owed        [NumVcs];  // advertisement not yet paid, part of held
+    int unsigned     owed_pointer;
+    longint unsigned owed_next;  // earliest cycle of the next payment
+    longint unsigned up_cycle;
 
     function new(int unsigned port_index, okr_scoreboard scoreboard, bit [63:0] seed);
       port = port_index;
@@ -276,18 +374,70 @@ package okr_bfm_pkg;
       excess_events = 0;
       flits_seen = 0;
       pkts_seen = 0;
-      reset_session();
+      advertise = advertise_e'(int'((64'(port_index) + seed) % 64'd4));
+      up_cycle = 0;
+      reset_session(1'b0, 0);
     endfunction
 
-    function void reset_session();
+    function void reset_session(bit session, longint unsigned cycle);
       for (int v = 0; v < NumVcs; v++) begin
-        held[v] = 0;
+        owed[v] = session ? int'(reserve) + (v == 0 ? int'(shared) : 0) : 0;
+        held[v] = owed[v];
         due[v].delete();
         last_due[v] = 0;
         open[v] = 1'b0;
         current_id[v] = 0;
         index[v] = 0;
       end
+      owed_pointer = 0;
+      owed_next = cycle + (advertise == AdvertiseLate ? rng.range(1, 60) : 0);
+      up_cycle = cycle;
+    endfunction
+
+    function bit advertisement_paid();
+      for (int v = 0; v < NumVcs; v++) if (owed[v] != 0) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Picks the VC and count of the next payment of the advertisement, or returns 0 when the
+    // mode waits this cycle.
+    function bit next_payment(longint unsigned cycle, output int unsigned vc,
+                              output int unsigned count);
+      int unsigned choices[$];
+      vc = 0;
+      count = 0;
+      if (advertisement_paid() || cycle < owed_next) return 1'b0;
+      case (advertise)
+        AdvertiseRandom: begin
+          for (int v = 0; v < NumVcs; v++) if (owed[v] != 0) choices.push_back(v);
+          vc = choices[rng.below(choices.size())];
+          count = rng.range(1, owed[vc] < 15 ? owed[vc] : 15);
+          owed_next = cycle + 1 + rng.below(3);
+        end
+        AdvertiseTrickle: begin
+          for (int i = 0; i < NumVcs; i++) begin
+            vc = (owed_pointer + i) % NumVcs;
+            if (owed[vc] != 0) break;
+          end
+          count = rng.range(1, owed[vc] < 4 ? owed[vc] : 4);
+          owed_pointer = (vc + 1) % NumVcs;
+        end
+        default: begin
+          vc = 0;
+          if (owed[0] <= int'(shared)) begin
+            for (int v = 1; v < NumVcs; v++) begin
+              if (owed[v] != 0) begin
+                vc = v;
+                break;
+              end
+            end
+          end
+          count = owed[vc] < 15 ? owed[vc] : 15;
+          if (vc == 0 && owed[0] > int'(shared) && owed[0] - int'(shared) < int'(count))
+            count = owed[0] - int'(shared);
+        end
+      endcase
+      return 1'b1;
     endfunction
 
     function bit credits_home();
@@ -367,7 +517,7 @@ package okr_bfm_pkg;
       int unsigned vc;
       int unsigned count;
       credit = '0;
-      if (link_up && !link_q) reset_session();
+      if (link_up && !link_q) reset_session(1'b1, cycle);
       if (!link_up && link_q) begin
         down_cycle  = cycle;
         cut_pending = 1'b1;
@@ -385,8 +535,9 @@ package okr_bfm_pkg;
       end
       if (!link_up) return;
 
-      // An excess return gives back every credit held on the VC and excess_count more
-      if (excess_vc >= 0) begin
+      // An excess return gives back every credit held on the VC and excess_count more. It waits
+      // for the advertisement on that VC, so that the count fits.
+      if (excess_vc >= 0 && owed[excess_vc] == 0 && held[excess_vc] + int'(excess_count) <= 15) begin
         vc = excess_vc;
         credit.valid = 1'b1;
         credit.vc = 3'(vc);
@@ -399,6 +550,22 @@ package okr_bfm_pkg;
         return;
       end
       if (policy == CreditStop) return;
+
+      // Advertisement, coalesced with credits due on its VC
+      if (next_payment(cycle, vc, count)) begin
+        owed[vc] -= int'(count);
+        while (count < 15 && due[vc].size() != 0 && due[vc][0] <= cycle) begin
+          void'(due[vc].pop_front());
+          count++;
+        end
+        held[vc] -= int'(count);
+        credit.valid = 1'b1;
+        credit.vc = 3'(vc);
+        credit.count = 4'(count);
+        last_credit[vc] = cycle;
+        return;
+      end
+
       if (policy == CreditRate && cycle < next_rate) return;
       for (int i = 0; i < NumVcs; i++) begin
         vc = (return_pointer + i) % NumVcs;

@@ -323,12 +323,32 @@ module tb_router #(
         dv_error($sformatf(
                  "links not up after %0d cycles: ready %b link_up %b", waited, ready, link_up));
       end
+
+      // Both advertisements paid: the router's to the upstream, and the sinks' to the router
+      waited = 0;
+      while (!advertisements_home() && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        if (!rx_agents[p].credits_home()) begin
+          dv_error($sformatf("rx %0d: advertisement not paid %0d cycles after link-up, still held %p",
+                             p, waited, rx_agents[p].outstanding));
+        end
+      end
       wait_cycles(16);
       for (int p = 0; p < NumPorts; p++) begin
         apb_read_expect(port_addr(p, OffStatus), 32'h0000_FF07, 32'h0000_0007, $sformatf(
                           "port %0d STATUS after link-up", p));
       end
     endtask
+
+    function bit advertisements_home();
+      for (int p = 0; p < NumPorts; p++) begin
+        if (!rx_agents[p].credits_home() || !tx_agents[p].advertisement_paid()) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
 
     // PACKET GENERATION
     function int unsigned random_length();

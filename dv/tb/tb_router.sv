@@ -3025,6 +3025,367 @@ module tb_router #(
       drain_and_check();
     endtask
 
+    // LINK FLAP UNDER FULL LOAD
+    // Every port offers full load to uniform destinations, its own output included. In each
+    // round one port's link goes down, and once the input of a second port holds packets for
+    // its own output and for the first port, the second port's link goes down for tens of
+    // cycles. Its buffer keeps packets of the old session that cannot leave, and the credits
+    // of the new session are advertised, so its link must be back within a few cycles of the
+    // link layer asking. Only packets cut at the pins may be lost, and after drain every
+    // credit view must be back at its idle value.
+    task full_load_traffic();
+      while (!traffic_stop) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          while (rx_agents[p].queued() < 8) begin
+            send(uniform_packet(p, rng.below(NumPorts), mix_length(), 1'b0));
+          end
+        end
+        @(posedge clk);
+      end
+    endtask
+
+    function int unsigned waiting_packets(int unsigned in_port, int unsigned out_port);
+      int unsigned count;
+      count = 0;
+      foreach (sb.pkts[id]) begin
+        okr_packet pkt;
+        pkt = sb.pkts[id];
+        if (pkt.in_port == in_port && pkt.sent && !pkt.started && !pkt.done &&
+            pkt.pred.fate == FateDeliver && pkt.pred.legal[out_port*NumVcs+:NumVcs] != '0)
+          count++;
+      end
+      return count;
+    endfunction
+
+    task test_link_flap();
+      int unsigned rounds;
+      int unsigned own_least;
+      int unsigned other_least;
+      longint unsigned ready_worst;
+      int unsigned shown;
+      build_env(1'b0);
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      rounds = 6;
+      void'($value$plusargs("rounds=%d", rounds));
+      own_least = '1;
+      other_least = '1;
+      for (int p = 0; p < NumPorts; p++) begin
+        rx_agents[p].gap_percent = 0;
+        rx_agents[p].max_active = rng.range(1, 3);
+        tx_agents[p].policy = rng.chance(50) ? CreditImmediate : CreditDelay;
+        tx_agents[p].delay_max = rng.range(0, 20);
+      end
+      traffic_stop = 1'b0;
+      fork
+        full_load_traffic();
+      join_none
+      wait_cycles(500);
+
+      for (int round = 0; round < int'(rounds); round++) begin
+        int unsigned first;
+        int unsigned flap;
+        int unsigned outage;
+        int unsigned own_waiting;
+        int unsigned other_waiting;
+        int unsigned waited;
+        first = rng.below(NumPorts);
+        flap = other_port(first);
+
+        // The first port goes down, and packets for it collect at the second port's input
+        rx_agents[first].want_up = 1'b0;
+        $display("tb_router: cycle %0d link down at port %0d", cycle, first);
+        waited = 0;
+        do begin
+          @(posedge clk);
+          waited++;
+          own_waiting = waiting_packets(flap, flap);
+          other_waiting = waiting_packets(flap, first);
+        end while ((own_waiting == 0 || other_waiting == 0 || waited < 40) && waited < 300);
+        if (own_waiting == 0 || other_waiting == 0) begin
+          dv_error($sformatf("round %0d: input %0d holds %0d packets for itself and %0d for port %0d",
+                             round, flap, own_waiting, other_waiting, first));
+        end
+        if (own_waiting < own_least) own_least = own_waiting;
+        if (other_waiting < other_least) other_least = other_waiting;
+
+        // The short outage of the second port
+        outage = rng.range(10, 90);
+        rx_agents[flap].want_up = 1'b0;
+        $display("tb_router: cycle %0d link down at port %0d for %0d cycles, its input holding %0d packets for itself and %0d for port %0d",
+                 cycle, flap, outage, own_waiting, other_waiting, first);
+        wait_cycles(outage);
+        rx_agents[flap].want_up = 1'b1;
+        wait_link(flap, 4);
+        wait_cycles(rng.range(20, 150));
+        rx_agents[first].want_up = 1'b1;
+        wait_link(first, 4);
+        $display("tb_router: cycle %0d links up at ports %0d and %0d", cycle, flap, first);
+        wait_cycles(rng.range(200, 500));
+      end
+      traffic_stop = 1'b1;
+      wait_cycles(2);
+
+      // A good packet may only be lost by being cut at the pins
+      wait_settled();
+      shown = 0;
+      foreach (sb.pkts[id]) begin
+        okr_packet pkt;
+        pkt = sb.pkts[id];
+        if (pkt.pred.fate == FateDeliver && pkt.sent && !pkt.started && shown < 10) begin
+          dv_error($sformatf("good packet lost without a flit at the pins (header sent at %0d): %s",
+                             pkt.hdr_cycle, pkt.describe()));
+          shown++;
+        end
+      end
+      sb.settle_lost();
+      if (sb.lost_total != 0) dv_error($sformatf("%0d good packets lost", sb.lost_total));
+      for (int p = 0; p < NumPorts; p++) sb.link_downs[p] = 0;
+      wait_cycles(32);
+      drain_and_check();
+      for (int p = 0; p < NumPorts; p++) begin
+        apb_read_expect(port_addr(p, OffStatus), 32'h0000_FF07, 32'h0000_0007,
+                        $sformatf("port %0d STATUS after drain", p));
+      end
+      ready_worst = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (rx_agents[p].ready_back_worst > ready_worst) ready_worst = rx_agents[p].ready_back_worst;
+      end
+      metrics.push_back($sformatf(
+                        "METRIC %s link_flap rounds=%0d least_waiting_own=%0d least_waiting_other=%0d ready_back_worst=%0d testbench_bound=%0d cut_at_pins=%0d delivered=%0d",
+                        cfg.name(), rounds, own_least, other_least, ready_worst, ReadyBackCycles,
+                        total_tx_cut(), sb.delivered_pkts));
+    endtask
+
+    function int unsigned total_tx_cut();
+      int unsigned total;
+      total = 0;
+      for (int p = 0; p < NumPorts; p++) total += sb.tx_cut_count[p];
+      return total;
+    endfunction
+
+    // Credits held back by a residue: the owed credits are paid in the order VC 0's reserve,
+    // the reserves of VCs 1 to 7, VC 0's shared pool, and the last ones in that order wait.
+    function void held_back_into(int residue, output int held[NumVcs]);
+      int vcs[$];
+      int amounts[$];
+      int paid;
+      vcs.push_back(0);
+      amounts.push_back(VcReserve);
+      for (int v = 1; v < NumVcs; v++) begin
+        vcs.push_back(v);
+        amounts.push_back(VcReserve);
+      end
+      vcs.push_back(0);
+      amounts.push_back(SharedSlots);
+      foreach (held[v]) held[v] = 0;
+      paid = int'(IbufSlots) - residue;
+      foreach (vcs[i]) begin
+        int pay;
+        pay = paid < amounts[i] ? paid : amounts[i];
+        if (pay < 0) pay = 0;
+        held[vcs[i]] += amounts[i] - pay;
+        paid -= pay;
+      end
+    endfunction
+
+    // RESIDUE HELD AT LINK-UP
+    // One port's output is held by a downstream that returns no credit, and the port's own
+    // input fills with packets for it on two VCs. The link then goes down and up with those
+    // packets in the input buffer. The router must advertise every credit but the residue,
+    // held back on VC 0 first. Refilled against the advertised credits, the buffer takes
+    // exactly what the upstream's view allows, with no overrun, and packets sent beyond the
+    // credits are overruns, counted once and never credited. When the downstream resumes,
+    // everything is delivered and every credit comes home.
+    task test_link_residue();
+      int unsigned port;
+      int unsigned legal[$];
+      int unsigned second_vc;
+      int unsigned target;
+      int residue;
+      int expected[NumVcs];
+      int unsigned fill;
+      int unsigned bad_count;
+      build_env(1'b0);
+      port = rng.below(NumPorts);
+      cfg.wdog_timeout[port] = 0;
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      rx_agents[port].max_active = 2;
+      rx_agents[port].gap_percent = 0;
+      for (int v = 0; v < NumVcs; v++) if (cfg.in_vc_legal(port, v)) legal.push_back(v);
+      second_vc = legal[1+rng.below(legal.size()-1)];
+      spare_stop = 1'b0;
+      fork
+        spare_traffic(port, port);
+      join_none
+
+      // The output stops, and its own input fills toward it
+      tx_agents[port].policy = CreditStop;
+      target = rng.range(30, 200);
+      for (int n = 0; n < 200 && rx_agents[port].held_total() < int'(target); n++) begin
+        for (int i = 0; i < 8; i++) begin
+          send(vc_packet(port, rng.chance(75) ? 0 : second_vc, port, random_length()));
+        end
+        wait_input_still(port, 100);
+      end
+      rx_agents[port].paused = 1'b1;
+      wait_input_still(port, 100);
+      residue = rx_agents[port].held_total();
+      if (residue < int'(target)) begin
+        dv_error($sformatf("input %0d holds %0d slots toward its stopped output, wanted %0d", port,
+                           residue, target));
+      end
+      apb_read_expect(port_addr(port, OffBufStatus), 32'h01FF_01FF, buf_status(residue),
+                      "BUF_STATUS before the link-down");
+
+      // Down and up with the residue in the buffer
+      rx_agents[port].want_up = 1'b0;
+      wait_cycles(rng.range(10, 60));
+      rx_agents[port].want_up = 1'b1;
+      wait_link(port, 4);
+      wait_input_still(port, 100);
+      held_back_into(residue, expected);
+      foreach (expected[v]) begin
+        if (rx_agents[port].outstanding[v] != expected[v]) begin
+          dv_error($sformatf("input %0d: residue %0d, advertisement holds back %p by vc, expected %p",
+                             port, residue, rx_agents[port].outstanding, expected));
+          break;
+        end
+      end
+      apb_read_expect(port_addr(port, OffBufStatus), 32'h01FF_01FF, buf_status(residue),
+                      "BUF_STATUS after the link-up");
+
+      // Refill against the advertised credits. A residue above VC 0's share is held back on
+      // other VCs, within their reserves, and adds to the fill where such a VC is not legal here.
+      fill = legal.size() * VcReserve + SharedSlots;
+      for (int v = 1; v < NumVcs; v++) begin
+        if (!cfg.in_vc_legal(port, v)) fill += rx_agents[port].outstanding[v];
+      end
+      for (int n = 0; n < 120; n++) begin
+        foreach (legal[i]) send(vc_packet(port, legal[i], port, 1));
+      end
+      rx_agents[port].paused = 1'b0;
+      wait_input_still(port, 300);
+      if (rx_agents[port].held_total() != int'(fill)) begin
+        dv_error($sformatf("input %0d holds %0d slots after the refill, expected %0d", port,
+                           rx_agents[port].held_total(), fill));
+      end
+      apb_read_expect(port_addr(port, OffBufStatus), 32'h01FF_01FF, buf_status(fill),
+                      "BUF_STATUS after the refill");
+      apb_read_expect(port_addr(port, OffCountCause + 4 * CauseOverrun), 32'hFFFF_FFFF, 32'h0,
+                      "COUNT_CAUSE[9] after the refill");
+
+      // Packets beyond the credits, some of them beyond the residue's held-back credits
+      bad_count = 0;
+      for (int n = 0; n < 12; n++) begin
+        okr_packet bad;
+        int unsigned vc;
+        vc = n < 4 ? 0 : legal[rng.below(legal.size())];
+        bad = vc_packet(port, vc, port, random_length());
+        if (rx_agents[port].shared_in_use() < int'(SharedSlots) ||
+            rx_agents[port].outstanding[vc] < int'(VcReserve)) begin
+          continue;  // a slot is free for this VC, so it would not be an overrun
+        end
+        bad.fault = FaultOverrun;
+        bad.ignore_credits = 1'b1;
+        bad.uncredited = bad.nflits;
+        sb.commit(bad);
+        rx_agents[port].queue[vc].push_front(bad);
+        bad_count++;
+        wait_sent(bad, 2000, "overrun packet");
+      end
+      wait_input_still(port, 200);
+      apb_read_expect(port_addr(port, OffCountCause + 4 * CauseOverrun), 32'hFFFF_FFFF,
+                      32'(bad_count), "COUNT_CAUSE[9] after packets beyond the credits");
+      apb_read_expect(port_addr(port, OffBufStatus), 32'h01FF_01FF, buf_status(fill),
+                      "BUF_STATUS after packets beyond the credits");
+      if (bad_count == 0) dv_error("no packet was sent beyond the credits");
+      metrics.push_back($sformatf("METRIC %s link_residue port=%0d residue=%0d held_back_vc0=%0d held_back_others=%0d refill=%0d overruns=%0d",
+                                  cfg.name(), port, residue, expected[0], residue - expected[0],
+                                  fill, bad_count));
+
+      // The downstream resumes
+      spare_stop = 1'b1;
+      tx_agents[port].policy = CreditImmediate;
+      wait_quiet();
+      sb.settle_lost();
+      if (sb.lost_total != 0) dv_error($sformatf("%0d good packets lost", sb.lost_total));
+      sb.link_downs[port] = 0;
+      drain_and_check();
+    endtask
+
+    // PORT RESET WITH A HELD BUFFER
+    // An input fills with packets for an output whose downstream returns no credit, and then
+    // goes through port reset. Those packets stay in its buffer, and after a port reset
+    // ready_o must wait for an empty buffer, so it stays low until the output resumes and
+    // the packets leave. They are then delivered, and the port comes back with a full
+    // advertisement.
+    task test_port_reset_hold();
+      int unsigned victim;
+      int unsigned stuck;
+      int held;
+      int unsigned waited;
+      build_env(1'b0);
+      victim = rng.below(NumPorts);
+      stuck = other_port(victim);
+      cfg.wdog_timeout[stuck] = 0;
+      reset_router();
+      configure_router();
+      bring_up();
+      rx_agents[victim].max_active = 2;
+
+      // The output stops and the input fills toward it
+      tx_agents[stuck].policy = CreditStop;
+      for (int n = 0; n < 200 && rx_agents[victim].held_total() < 40; n++) begin
+        for (int i = 0; i < 8; i++) send(vc_packet(victim, 0, stuck, random_length()));
+        wait_input_still(victim, 100);
+      end
+      rx_agents[victim].paused = 1'b1;
+      wait_input_still(victim, 100);
+      held = rx_agents[victim].held_total();
+      if (held == 0) dv_error($sformatf("input %0d holds nothing toward stopped output %0d", victim, stuck));
+      apb_read_expect(port_addr(victim, OffBufStatus), 32'h01FF_01FF, buf_status(held),
+                      "BUF_STATUS before the port reset");
+
+      // Port reset set and cleared with the packets still in the buffer
+      rx_agents[victim].ready_may_fall = 1'b1;
+      apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h01});
+      wait_cycles(20);
+      if (link_up[victim]) dv_error($sformatf("port %0d: link still up in port reset", victim));
+      apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h00});
+      for (int n = 0; n < 300; n++) begin
+        @(negedge clk);
+        if (ready[victim]) begin
+          dv_error($sformatf("port %0d: ready_o rose %0d cycles after port reset with %0d slots in its buffer",
+                             victim, n, held));
+          break;
+        end
+      end
+      apb_read_expect(port_addr(victim, OffBufStatus), 32'h01FF_01FF, buf_status(held),
+                      "BUF_STATUS after the port reset");
+
+      // The output resumes, the buffer empties and the link comes back
+      tx_agents[stuck].policy = CreditImmediate;
+      waited = 0;
+      while (!link_up[victim] && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!link_up[victim]) dv_error($sformatf("port %0d: link not back after its buffer emptied", victim));
+      rx_agents[victim].ready_may_fall = 1'b0;
+      rx_agents[victim].paused = 1'b0;
+      metrics.push_back($sformatf("METRIC %s port_reset_hold port=%0d held=%0d link_back_after_resume=%0d",
+                                  cfg.name(), victim, held, waited));
+      for (int n = 0; n < 4; n++) send(vc_packet(victim, 0, other_port(victim), random_length()));
+      sb.link_downs[victim] = 0;
+      drain_and_check();
+    endtask
+
   endclass
 
   // MAIN
@@ -3077,6 +3438,9 @@ module tb_router #(
       "bad_neighbor": tests.test_bad_neighbor(1'b1);
       "bad_neighbor_links_up": tests.test_bad_neighbor(1'b0);
       "overrun": tests.test_overrun();
+      "link_flap": tests.test_link_flap();
+      "link_residue": tests.test_link_residue();
+      "port_reset_hold": tests.test_port_reset_hold();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

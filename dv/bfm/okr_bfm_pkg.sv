@@ -20,9 +20,9 @@ package okr_bfm_pkg;
     AdvertiseLate        // spec order after a delay
   } advertise_e;
 
-  // A session end gives ready_o two cycles to fall and one low cycle. We allow it this many
-  // cycles from link_up_i falling to ready_o high again. The specification states no upper
-  // figure, so this is a testbench bound.
+  // At a session end ready_o falls two cycles after link_up_i and stays low for at least one
+  // cycle, so it can be high again 3 cycles after link_up_i fell. We allow 8. The specification
+  // states no upper figure, so this is a testbench bound.
   localparam int unsigned ReadyBackCycles = 8;
 
   // RX AGENT
@@ -226,13 +226,13 @@ package okr_bfm_pkg;
       end
 
       // Ready after a session end
-      // link_up_i fell at the router one cycle after the tick that dropped it, and this tick
-      // sees the ready_o of the cycle before.
+      // link_up_i fell just after the tick that dropped it, and this tick sees the ready_o of
+      // the cycle before.
       if (!ready) ready_low_seen = 1'b1;
       if (ready_may_fall) ready_watch = 1'b0;
       if (ready_watch) begin
         longint elapsed;
-        elapsed = longint'(cycle) - longint'(down_cycle) - 2;
+        elapsed = longint'(cycle) - longint'(down_cycle) - 1;
         if (ready && ready_low_seen) begin
           ready_watch = 1'b0;
           if (elapsed > longint'(ready_back_worst)) ready_back_worst = elapsed;

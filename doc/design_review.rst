@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
 A second review of the plan added the cases marked R2. The cases marked R3
 were found in the RTL by the seed sweep and the unit and router testbenches,
-and each changed the specification.
+and each changed the specification. The cases marked R4 come from a review of
+the later change that advertises a session's credits at link-up, and are not
+yet fixed unless the row says so.
 Every finding below was fixed in the plan before the RTL was written, or is
 marked otherwise.
 The last column names the test or run that covers the case, or says that it is
@@ -279,7 +281,82 @@ not yet written.
        down until the watchdog drains that output, and good packets for it
        are discarded.
      - high
-     - Not fixed. It needs a change to the session rule, for example a
-       credit count advertised at link-up, and is listed in the README's
-       known issues.
-     - Router test ``bad_neighbor`` (Clos, marked as a known failure)
+     - Fixed by the advertisement of a session's credits at link-up.
+       ``ready_o`` no longer waits for packets of earlier sessions to leave
+       the input buffer.
+     - Router tests ``bad_neighbor`` (Clos) and ``link_flap``
+   * - R4-1
+     - A released packet of the earlier session frees its last slot in the
+       cycle the new session starts. The residue bitmap is copied from the
+       ownership bitmap as it stood at the start of that cycle, so the slot
+       becomes residue that is never freed again. VC 0 keeps one owed credit
+       for the whole session and the counts never return to zero. If the
+       same free is taken as a free of the session, it also owes a credit on
+       its VC (VC 3, say), so the upstream gets 10 credits against 9
+       outstanding and counts an excess credit on a healthy link.
+     - high
+     - The residue bitmap is loaded with the ownership after that cycle's
+       frees, and such a slot counts as free at session start. A slot's
+       residue bit clears at its free, so that a residue slot allocated again
+       in the session is freed as a slot of the session.
+     - none yet
+   * - R4-2
+     - The downstream holds 20 residue slots behind one of its outputs that
+       has stalled, with its own ``WDOG_TIMEOUT`` at 0 or above ours. It pays
+       236 credits, and VC 0 of our tx keeps 20 outstanding. VC 0 has no
+       packet for ``WDOG_TIMEOUT`` cycles and enters drain. Returns on other
+       VCs do not end it, because VC 0 has credits outstanding. Every later
+       VC 0 packet for that neighbor is discarded although 173 shared credits
+       are free, and since none starts, no VC 0 return ends the drain until
+       the residue frees. In the dragonfly build all traffic from terminals
+       with one message class is on VC 0.
+     - medium
+     - Proposed: credits still owed from the advertisement do not run the
+       timer by themselves. Returns are taken as paying the VC's sent flits
+       first, and the rest of the advertisement runs the timer only while a
+       packet waits for the VC and does not fit.
+     - none yet
+   * - R4-3
+     - ``WDOG_TIMEOUT`` is set to 8. At link-up every VC has credits
+       outstanding, and VC 0 sees its first return only after the seven
+       returns of VCs 1 to 7, both pipelines and the link. VC 0 enters drain
+       at every link-up and discards the good packets waiting for it.
+     - low
+     - Proposed: the specification gives the lowest usable timeout, or the
+       timers start at the first credit return of the session.
+     - none yet
+   * - R4-4
+     - The header of a 9-flit VC 0 packet is in the tx queue, unsent, when the
+       link falls. At the next link-up the downstream residue is 190 slots, so
+       it pays the 63 credits of VCs 1 to 7 and 3 on VC 0. VC 0 has 3 shared
+       credits and no reserve left, so the packet cannot start again, and
+       while it waits no other packet starts and no flit is read. VCs 1 to 7
+       send nothing with their credits paid. After ``WDOG_TIMEOUT`` VC 0
+       drains and drops the packet, and the waiting packets of VCs 1 to 7 are
+       drained too unless a residue slot frees in that time. With
+       ``WDOG_TIMEOUT`` at 0 the port sends nothing until the residue falls
+       to 184.
+     - medium
+     - Proposed: other VCs may start while a packet kept in the tx queue
+       waits for the credits of its new session.
+     - none yet
+   * - R4-5
+     - The residue at session start is 230 slots, so only 26 owed credits are
+       paid and the reserves of VCs 1 to 7 are held as well, not VC 0 alone
+       as the specification says. Round robin is not defined per credit or
+       per VC, so a model cannot tell which of VCs 1 to 7 can send (4 or 3
+       credits each, or 9, 9 and 8 on the first three).
+     - low
+     - Proposed: the specification states that a residue above 193 also
+       holds reserves of VCs 1 to 7, and fixes the grain of the round robin.
+     - none yet
+   * - R4-6
+     - The downstream returns one credit too many on VC 0 while 193 are owed.
+       The tx takes it as a payment. It is counted as excess credit only when
+       VC 0's outstanding count would fall below zero, and never if the
+       session ends first.
+     - low
+     - None in the design, because an extra credit can only be seen once it
+       exceeds what is outstanding. A test must inject excess credits only on
+       a VC with nothing outstanding, owed credits included.
+     - none yet

@@ -296,9 +296,10 @@ not yet written.
        outstanding and counts an excess credit on a healthy link.
      - high
      - The residue bitmap is loaded with the ownership after that cycle's
-       frees, and such a slot counts as free at session start. A slot's
-       residue bit clears at its free, so that a residue slot allocated again
-       in the session is freed as a slot of the session.
+       frees, and a free in that cycle is reported as residue because the
+       slot already counts as free at session start. A slot's residue bit
+       clears at its free, so that a residue slot allocated again in the
+       session is freed as a slot of the session.
      - none yet
    * - R4-2
      - The downstream holds 20 residue slots behind one of its outputs that
@@ -311,10 +312,9 @@ not yet written.
        the residue frees. In the dragonfly build all traffic from terminals
        with one message class is on VC 0.
      - medium
-     - Proposed: credits still owed from the advertisement do not run the
-       timer by themselves. Returns are taken as paying the VC's sent flits
-       first, and the rest of the advertisement runs the timer only while a
-       packet waits for the VC and does not fit.
+     - A credit return pays for the credits taken by the VC's packets first
+       and then for what is still owed, and owed credits alone never run the
+       timer.
      - none yet
    * - R4-3
      - ``WDOG_TIMEOUT`` is set to 8. At link-up every VC has credits
@@ -322,8 +322,8 @@ not yet written.
        returns of VCs 1 to 7, both pipelines and the link. VC 0 enters drain
        at every link-up and discards the good packets waiting for it.
      - low
-     - Proposed: the specification gives the lowest usable timeout, or the
-       timers start at the first credit return of the session.
+     - None in the design. The specification states that a nonzero
+       ``WDOG_TIMEOUT`` below 64 can drain a VC at link-up.
      - none yet
    * - R4-4
      - The header of a 9-flit VC 0 packet is in the tx queue, unsent, when the
@@ -337,8 +337,10 @@ not yet written.
        ``WDOG_TIMEOUT`` at 0 the port sends nothing until the residue falls
        to 184.
      - medium
-     - Proposed: other VCs may start while a packet kept in the tx queue
-       waits for the credits of its new session.
+     - Partly fixed. VC 0's reserve is now paid first, so this case restarts
+       once 9 slots are free. A residue above 184 still holds the reserves at
+       the end of the pay order (VC 7 first), and a packet kept in the tx
+       queue for such a VC still stops the port until the residue falls.
      - none yet
    * - R4-5
      - The residue at session start is 230 slots, so only 26 owed credits are
@@ -347,8 +349,9 @@ not yet written.
        per VC, so a model cannot tell which of VCs 1 to 7 can send (4 or 3
        credits each, or 9, 9 and 8 on the first three).
      - low
-     - Proposed: the specification states that a residue above 193 also
-       holds reserves of VCs 1 to 7, and fixes the grain of the round robin.
+     - The pay order is fixed: VC 0's reserve, the reserves of VCs 1 to 7 in
+       turn, then VC 0's shared pool, at most 15 credits of one VC at a time.
+       A residue above 184 holds back the reserves at the end of that order.
      - none yet
    * - R4-6
      - The downstream returns one credit too many on VC 0 while 193 are owed.

@@ -343,6 +343,7 @@ package okr_bfm_pkg;
     int unsigned     return_pointer;
     int              excess_vc;
     int unsigned     excess_count;  // credits beyond those held, in the excess return
+    int              excess_sent_vc;  // the excess return of the last cycle
     int unsigned     excess_events;
     longint unsigned flits_seen;
     longint unsigned pkts_seen;
@@ -351,6 +352,7 @@ package okr_bfm_pkg;
     int              owed        [NumVcs];  // advertisement not yet paid, part of held
     int unsigned     owed_pointer;
     longint unsigned owed_next;  // earliest cycle of the next payment
+    int unsigned     hold_back;  // owed credits kept back as a residue, in the rx's pay order
     longint unsigned up_cycle;
 
     function new(int unsigned port_index, okr_scoreboard scoreboard, bit [63:0] seed);
@@ -370,11 +372,13 @@ package okr_bfm_pkg;
       next_rate = 0;
       return_pointer = 0;
       excess_vc = -1;
+      excess_sent_vc = -1;
       excess_count = 1;
       excess_events = 0;
       flits_seen = 0;
       pkts_seen = 0;
       advertise = advertise_e'(int'((64'(port_index) + seed) % 64'd4));
+      hold_back = 0;
       up_cycle = 0;
       reset_session(1'b0, 0);
     endfunction
@@ -401,13 +405,21 @@ package okr_bfm_pkg;
 
     // Picks the VC and count of the next payment of the advertisement, or returns 0 when the
     // mode waits this cycle.
+    function int owed_total();
+      int total;
+      total = 0;
+      for (int v = 0; v < NumVcs; v++) total += owed[v];
+      return total;
+    endfunction
+
     function bit next_payment(longint unsigned cycle, output int unsigned vc,
                               output int unsigned count);
       int unsigned choices[$];
       vc = 0;
       count = 0;
       if (advertisement_paid() || cycle < owed_next) return 1'b0;
-      case (advertise)
+      if (hold_back != 0 && owed_total() <= int'(hold_back)) return 1'b0;
+      case (hold_back != 0 ? AdvertiseSpecOrder : advertise)
         AdvertiseRandom: begin
           for (int v = 0; v < NumVcs; v++) if (owed[v] != 0) choices.push_back(v);
           vc = choices[rng.below(choices.size())];
@@ -437,6 +449,8 @@ package okr_bfm_pkg;
             count = owed[0] - int'(shared);
         end
       endcase
+      if (hold_back != 0 && owed_total() - int'(count) < int'(hold_back))
+        count = owed_total() - int'(hold_back);
       return 1'b1;
     endfunction
 
@@ -525,6 +539,14 @@ package okr_bfm_pkg;
       link_q = link_up;
       if (flit.valid) receive(cycle, flit);
 
+      // A return in the last cycle of a session reaches the router after the link-down and is
+      // ignored, so an excess return sent then is made again in the next session.
+      if (excess_sent_vc >= 0 && !link_up) begin
+        excess_vc = excess_sent_vc;
+        excess_events--;
+      end
+      excess_sent_vc = -1;
+
       // tx_flit_o.valid is gated by link_up_i in the same cycle, so nothing follows the link-down
       if (cut_pending) begin
         for (int v = 0; v < NumVcs; v++) begin
@@ -545,6 +567,7 @@ package okr_bfm_pkg;
         held[vc] = 0;
         due[vc].delete();
         last_credit[vc] = cycle;
+        excess_sent_vc = excess_vc;
         excess_vc = -1;
         excess_events++;
         return;

@@ -3386,6 +3386,93 @@ module tb_router #(
       drain_and_check();
     endtask
 
+    // DOWNSTREAM RESIDUE
+    // The neighbor behind one output comes back from a link-down with a residue of its own,
+    // so it pays back all but that many of the 256 credits, in the rx's pay order. For more
+    // than the watchdog timeout the output gets packets on another VC only, while VC 0 has
+    // nothing of its own outstanding, and then packets on VC 0. Owed credits alone must not
+    // run the watchdog, so no packet is drained, and the router must never use a credit
+    // that is still owed. A residue above 184 also holds back the reserves at the end of the
+    // pay order, which this test does not use.
+    task test_downstream_residue();
+      int unsigned port;
+      int unsigned timeout;
+      int unsigned residue;
+      int unsigned side_vc;
+      okr_packet to_port[$];
+      int unsigned waited;
+      bit all_done;
+      build_env(1'b0);
+      port = rng.below(NumPorts);
+      timeout = 256;
+      cfg.wdog_timeout[port] = timeout;
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      residue = rng.chance(30) ? rng.range(185, 200) : rng.range(20, 184);
+      side_vc = Build == BuildClos ? rng.range(1, 5) : 4;
+      traffic_stop = 1'b0;
+      fork
+        other_traffic(port, 1'b0);
+      join_none
+      wait_cycles(200);
+
+      // The neighbor's link goes down and comes back holding its residue
+      tx_agents[port].hold_back = residue;
+      rx_agents[port].want_up = 1'b0;
+      wait_cycles(rng.range(10, 40));
+      rx_agents[port].want_up = 1'b1;
+      wait_link(port, 4);
+      wait_cycles(100);
+      if (tx_agents[port].owed_total() != int'(residue)) begin
+        dv_error($sformatf("testbench: sink %0d owes %0d after link-up, meant %0d", port,
+                           tx_agents[port].owed_total(), residue));
+      end
+
+      // Another VC only, for three timeouts, then VC 0 as well
+      for (int n = 0; n < int'(5 * timeout); n++) begin
+        if (n % 8 == 0) begin
+          okr_packet pkt;
+          pkt = vc_packet(other_port(port), n < int'(3 * timeout) ? side_vc : (n % 16 == 0 ? 0 : side_vc),
+                          port, random_length());
+          send(pkt);
+          to_port.push_back(pkt);
+        end
+        @(posedge clk);
+      end
+      waited = 0;
+      do begin
+        all_done = 1'b1;
+        foreach (to_port[i]) if (!to_port[i].done) all_done = 1'b0;
+        @(posedge clk);
+        waited++;
+      end while (!all_done && waited < 5000);
+      foreach (to_port[i]) begin
+        if (!to_port[i].done) begin
+          dv_error($sformatf("output %0d with the neighbor's residue held: not delivered: %s", port,
+                             to_port[i].describe()));
+          break;
+        end
+      end
+      apb_read_expect(port_addr(port, OffCountCause + 4 * CauseDrain), 32'hFFFF_FFFF, 32'h0,
+                      $sformatf("port %0d COUNT_CAUSE[15] with the neighbor's residue held", port));
+      apb_read_expect(port_addr(port, OffStatus), 32'h0000_FF00, 32'h0,
+                      $sformatf("port %0d STATUS drain bits with the neighbor's residue held", port));
+      metrics.push_back($sformatf("METRIC %s downstream_residue port=%0d residue=%0d timeout=%0d side_vc=%0d packets=%0d",
+                                  cfg.name(), port, residue, timeout, side_vc, to_port.size()));
+
+      // The residue frees
+      tx_agents[port].hold_back = 0;
+      traffic_stop = 1'b1;
+      wait_cycles(2);
+      wait_settled();
+      sb.settle_lost();
+      if (sb.lost_total != 0) dv_error($sformatf("%0d good packets lost", sb.lost_total));
+      sb.link_downs[port] = 0;
+      drain_and_check();
+    endtask
+
   endclass
 
   // MAIN
@@ -3441,6 +3528,7 @@ module tb_router #(
       "link_flap": tests.test_link_flap();
       "link_residue": tests.test_link_residue();
       "port_reset_hold": tests.test_port_reset_hold();
+      "downstream_residue": tests.test_downstream_residue();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

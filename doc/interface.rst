@@ -723,6 +723,7 @@ Requests that meet
   counted after the clear.
 * Port reset written while packets are in flight. The rx drops from the next
   cycle. A packet that the tx has started continues to its tail as a discard,
-  and every later packet is discarded whole.
+  and every later packet is discarded whole. Each of these packets, including
+  one cut at the pins, counts once as tx port reset, never as tx link down.
 * Link-down in the cycle a flit arrives. The flit is outside the session and
   is ignored.

@@ -197,7 +197,9 @@ APB writes go to every copy. Each table has two banks. Lookups read only the
 active bank, and APB reads and writes reach only the shadow bank, so each
 bank is a single-port RAM. A lookup samples the bank select once, in its
 first stage. After a commit the CSR block holds table accesses for 16 cycles,
-longer than any lookup. A commit does not copy the tables, so software
+longer than any lookup. The unit's busy flag, which only assertions read, is
+registered: in each cycle it shows whether, in the cycle before, a lookup in
+flight had sampled the bank that was then the shadow. A commit does not copy the tables, so software
 rewrites the new shadow bank.
 
 Entries carry six SECDED check bits. A single-bit error is corrected, counted

@@ -722,10 +722,25 @@ module okr_route #(
   end
 
   // BANK BUSY
-  assign busy_o = (s1_q.valid && (s1_q.bank != gcfg_i.table_bank))
+  // Registered, so that the bank select from the configuration tree does not run straight
+  // through to the port.
+  logic busy_d;
+  logic busy_q;
+
+  assign busy_d = (s1_q.valid && (s1_q.bank != gcfg_i.table_bank))
                || (s2_q.valid && (s2_q.bank != gcfg_i.table_bank))
                || (s3_q.valid && (s3_q.bank != gcfg_i.table_bank))
                || (s4_q.valid && (s4_q.bank != gcfg_i.table_bank));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= busy_d;
+    end
+  end
+
+  assign busy_o = busy_q;
 
   // UNUSED CONFIGURATION
   logic unused_cfg;
@@ -743,7 +758,7 @@ module okr_route #(
               rsp_o.ok |-> ((32'(rsp_o.out_row) < NumRows) && (32'(rsp_o.out_col) < NumCols)))
   `OKR_ASSERT(one_table_a, $onehot0({lookup_group, lookup_switch, lookup_term}))
   `OKR_ASSERT(one_access_a, !(tbl_wr_i.valid && tbl_rd_i.valid))
-  `OKR_ASSERT(no_write_busy_a, tbl_wr_i.valid |-> !busy_o)
+  `OKR_ASSERT(no_write_busy_a, tbl_wr_i.valid |-> !busy_d && !busy_q)
   `OKR_ASSERT(ecc_exclusive_a, !(s3_q.corrected && s3_q.uncorrectable))
   `OKR_ASSERT_KNOWN(rsp_valid_known_a, rsp_o.valid)
   `OKR_ASSERT_KNOWN(busy_known_a, busy_o)

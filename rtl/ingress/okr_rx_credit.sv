@@ -121,7 +121,7 @@ module okr_rx_credit
     end
   end
 
-  assign pay_o = session_i ? pay_q : '0;
+  assign pay_o = pay_q;
 
   // INCREMENTS
   // The drop credit comes late in the rx check cycle, so it is registered before the add.

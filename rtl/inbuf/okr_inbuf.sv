@@ -17,6 +17,7 @@ module okr_inbuf #(
     output okr_pkg::int_flit_t                           row_o,
     input  okr_pkg::vc_credit_t   [okr_pkg::MaxCols-1:0] row_credit_i,
     input  okr_pkg::port_cfg_t                           cfg_i,
+    input  logic                  [  okr_pkg::TimeW-1:0] now_i,
     output okr_pkg::port_events_t                        events_o,
     output okr_pkg::err_rec_t                            err_o
 );
@@ -494,6 +495,50 @@ module okr_inbuf #(
   assign out_arrival = out_first_q ? hdr_desc.arrival : cur_arrival_q[out_queue_q];
   assign out_in_vc   = out_first_q ? hdr_in_vc : cur_in_vc_q[out_queue_q];
 
+  // OLD PACKETS
+  // A packet can wait here longer than its arrival stamp takes to wrap. It is marked old
+  // while its age is between 512 and 1023, and then leaves with a stamp 512 cycles back,
+  // so the switch ranks it as old rather than young.
+  localparam int unsigned EpochW = 2;
+
+  logic [ IbufSlots-1:0][EpochW-1:0] slot_epoch_q;
+  logic [ IbufSlots-1:0]             slot_old_q;
+  logic [QueueCount-1:0]             cur_old_q;
+  logic                              rel_old;
+  logic                              out_old;
+  logic [     TimeW-1:0]             rel_age;
+  logic [    EpochW-1:0]             now_epoch;
+
+  assign now_epoch = now_i[TimeW-1-:EpochW];
+  assign rel_age   = now_i - rel_i.desc.arrival;
+  assign rel_old   = rel_age[TimeW-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_epoch_q <= '0;
+      slot_old_q   <= '0;
+      cur_old_q    <= '0;
+    end else begin
+      for (int s = 0; s < IbufSlots; s++) begin
+        if (rel_i.valid && (rel_head == SlotW'(s))) begin
+          slot_epoch_q[s] <= rel_i.desc.arrival[TimeW-1-:EpochW];
+          slot_old_q[s]   <= rel_old;
+        end else if (now_epoch - slot_epoch_q[s] == EpochW'(3)) begin
+          slot_old_q[s] <= 1'b1;
+        end
+      end
+      for (int q = 0; q < QueueCount; q++) begin
+        if (out_valid_q && out_first_q && (out_queue_q == QueueIdxW'(q))) begin
+          cur_old_q[q] <= slot_old_q[out_slot_q];
+        end else if (now_epoch - cur_arrival_q[q][TimeW-1-:EpochW] == EpochW'(3)) begin
+          cur_old_q[q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign out_old = out_first_q ? slot_old_q[out_slot_q] : cur_old_q[out_queue_q];
+
   // ROW BUS REGISTER
   logic row_valid_q;
   flit_side_t row_side_q;
@@ -512,7 +557,7 @@ module okr_inbuf #(
         row_side_q.first   <= out_first_q;
         row_side_q.last    <= out_last_q;
         row_side_q.len     <= out_len;
-        row_side_q.arrival <= out_arrival;
+        row_side_q.arrival <= out_old ? now_i - TimeW'(512) : out_arrival;
       end
     end
   end

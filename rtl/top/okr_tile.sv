@@ -156,6 +156,7 @@ module okr_tile
       .row_o          (row_o),
       .row_credit_i   (row_credit_i),
       .cfg_i          (cfg),
+      .now_i          (now_q),
       .events_o       (inbuf_events),
       .err_o          (inbuf_err)
   );

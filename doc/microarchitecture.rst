@@ -181,19 +181,22 @@ through the next pointer of the slot being freed. A slot is freed only after
 its next pointer has been used. A discarded chain goes to a walker that
 returns one slot per cycle to the free lists beside the read side.
 
-A released packet can also wait here longer than its arrival stamp takes to
-wrap. The buffer keeps the top two stamp bits of every released header and
-marks the packet old in the same way as the row buffer does. It also marks a
-packet that is released already 512 cycles old. An old packet leaves on the
-row bus with a stamp 512 cycles before the current time, so the switch ranks
-it with the oldest.
-
 The scheduler is packet-granular. It picks one of the 64 queues, round robin,
 whose head packet has a row credit for its output VC and column, and stays on
 that packet until its tail so that it reaches the output at line rate. It
 moves to another queue only while the current one has no row credit. Because
 the queues are per output column and output VC, a packet blocked toward one
 column never holds up a packet of the same VC toward another column.
+
+A released packet can wait here longer than the 1,024 cycles its arrival
+stamp takes to wrap. The buffer keeps the top two stamp bits of each released
+header and marks the packet old once they are three behind those of the
+current time, as the row buffer does. A packet released already 512 cycles
+old is marked at its release. An old packet leaves on the row bus with a
+stamp 512 cycles before the current time, so the switch ranks it with the
+oldest. The stamp of a packet whose tail arrives more than 1,023 cycles after
+its header has wrapped before release, so such a packet can still rank as
+young.
 
 Route unit
 ----------

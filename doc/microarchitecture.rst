@@ -164,9 +164,8 @@ When a session starts, the buffer copies its ownership bitmap, as it stands
 after that cycle's frees, into a residue bitmap, and loads a residue count
 with the slots it holds. Every free reports whether its slot was residue and
 clears the slot's residue bit, so a residue slot that is freed and written
-again belongs to the new session. A free in the start cycle itself is
-reported as residue, because the new session already counts that slot as
-free.
+again belongs to the new session. The checker owes nothing for a free in the
+start cycle itself, because the new session already counts that slot as free.
 
 The leak check counts idle cycles, in which nothing is written, read,
 released, discarded or walked and no released packet waits in a queue. A

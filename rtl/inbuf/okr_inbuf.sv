@@ -210,15 +210,15 @@ module okr_inbuf #(
   end
 
   // RESIDUE
-  // The slots held when a session starts are its residue. A free in the start cycle is
-  // reported as residue, because the slot is already counted free by the next session.
-  // Nothing is written in that cycle, because no VC has a slot by the counts.
+  // The slots held when a session starts are its residue. The copy is taken after the
+  // start cycle's frees, and nothing is written in that cycle, because no VC has a slot by
+  // the counts.
   logic [IbufSlots-1:0] residue_q;
   logic [OccW-1:0] residue_count_q;
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      free_residue_o[k] = free_ok[k] && (session_start_i || residue_q[free_slot[k]]);
+      free_residue_o[k] = free_ok[k] && residue_q[free_slot[k]];
     end
   end
 

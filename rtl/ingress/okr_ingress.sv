@@ -377,6 +377,7 @@ module okr_ingress
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .session_i     (session_now),
+      .start_i       (session_start),
       .wr_valid_i    (write),
       .wr_vc_i       (rx_vc_q),
       .free_i        (free_i),

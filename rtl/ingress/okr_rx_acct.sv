@@ -5,6 +5,7 @@ module okr_rx_acct
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      session_i,       // rx session active this cycle
+    input  logic                      start_i,         // and it starts in this cycle
     input  logic                      wr_valid_i,
     input  logic         [   VcW-1:0] wr_vc_i,
     input  vc_credit_t   [       1:0] free_i,
@@ -43,7 +44,7 @@ module okr_rx_acct
       free_q <= '0;
     end else begin
       for (int k = 0; k < 2; k++) begin
-        free_q[k].valid <= session_i && free_i[k].valid && !free_residue_i[k];
+        free_q[k].valid <= session_i && !start_i && free_i[k].valid && !free_residue_i[k];
         free_q[k].vc    <= free_i[k].vc;
       end
     end

@@ -38,6 +38,16 @@ module okr_rx_credit
     return (vc == 0) ? OwedFirst : OwedReserve;
   endfunction
 
+  // A free in the start cycle is neither a session free nor a residue free, because the
+  // slot is already counted free when the payable count is loaded.
+  logic [1:0] session_free;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      session_free[k] = free_i[k].valid && !free_residue_i[k] && !start_i;
+    end
+  end
+
   assign residue_frees = 2'(free_residue_i[0]) + 2'(free_residue_i[1]);
 
   // PAY ORDER
@@ -141,10 +151,8 @@ module okr_rx_credit
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       inc[v] = (CreditCntW + 1)'(drop_q.valid && drop_q.vc == VcW'(v)) +
-               (CreditCntW + 1)'(free_i[0].valid && !free_residue_i[0] &&
-                                 free_i[0].vc == VcW'(v)) +
-               (CreditCntW + 1)'(free_i[1].valid && !free_residue_i[1] &&
-                                 free_i[1].vc == VcW'(v));
+               (CreditCntW + 1)'(session_free[0] && free_i[0].vc == VcW'(v)) +
+               (CreditCntW + 1)'(session_free[1] && free_i[1].vc == VcW'(v));
       if (pay_o.valid && pay_o.vc == VcW'(v)) begin
         inc[v] = inc[v] + (CreditCntW + 1)'(pay_o.count);
       end

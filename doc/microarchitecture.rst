@@ -164,9 +164,8 @@ When a session starts, the buffer copies its ownership bitmap, as it stands
 after that cycle's frees, into a residue bitmap, and loads a residue count
 with the slots it holds. Every free reports whether its slot was residue and
 clears the slot's residue bit, so a residue slot that is freed and written
-again belongs to the new session. A free in the start cycle itself is
-reported as residue, because the new session already counts that slot as
-free.
+again belongs to the new session. The checker owes nothing for a free in the
+start cycle itself, because the new session already counts that slot as free.
 
 The leak check counts idle cycles, in which nothing is written, read,
 released, discarded or walked and no released packet waits in a queue. A
@@ -187,6 +186,16 @@ that packet until its tail so that it reaches the output at line rate. It
 moves to another queue only while the current one has no row credit. Because
 the queues are per output column and output VC, a packet blocked toward one
 column never holds up a packet of the same VC toward another column.
+
+A released packet can wait here longer than the 1,024 cycles its arrival
+stamp takes to wrap. The buffer keeps the top two stamp bits of each released
+header and marks the packet old once they are three behind those of the
+current time, as the row buffer does. A packet released already 512 cycles
+old is marked at its release. An old packet leaves on the row bus with a
+stamp 512 cycles before the current time, so the switch ranks it with the
+oldest. The stamp of a packet whose tail arrives more than 1,023 cycles after
+its header has wrapped before release, so such a packet can still rank as
+young.
 
 Route unit
 ----------

@@ -270,12 +270,19 @@ to the next packet in the cycle the tail is granted, and a header may follow
 its own row buffer's tail with no gap.
 
 Allocation is separable and input first. Each row buffer picks one eligible
-VC by age (the wrapped difference between now and the header's arrival time),
-with lock ownership breaking ties and round robin after that. Each column
-channel then picks one row buffer by age and round robin. Credits and locks
-are updated at grant. Ranking by age before the lock keeps a VC that streams
-back-to-back packets, and so always holds a lock, from starving the other VCs
-of its row buffer.
+VC by age, with lock ownership breaking ties and round robin after that. Each
+column channel then picks one row buffer by age and round robin. Credits and
+locks are updated at grant. Ranking by age before the lock keeps a VC that
+streams back-to-back packets, and so always holds a lock, from starving the
+other VCs of its row buffer.
+
+The age of a flit is the time since its header's arrival stamp, saturated at
+511 cycles. The stamp has 10 bits, and a flit can wait in the row buffer
+longer than the 1,024 cycles it takes to wrap, for example at an output that
+all inputs converge on. So the row buffer marks an entry old when the top two
+bits of its stamp are three behind those of the current time, which happens
+while its age is between 512 and 1,023, and an old entry keeps the saturated
+age. An entry that arrives already 512 cycles old is marked at its write.
 
 Column buffers and output port
 ------------------------------

@@ -130,6 +130,35 @@ module okr_row_buf
     end
   end
 
+  // OLD ENTRIES
+  // An entry behind the head can wait here longer than the stamp wraps, for example at a
+  // converged output at radix 64. It is marked old while its age is between 512 and 1023,
+  // which the top two bits of the stamp show, and an old entry keeps the maximum key.
+  localparam int unsigned EpochW = 2;
+
+  logic [SwBufEntries-1:0] side_old_q;
+  logic [SwBufEntries-1:0] turns_old;
+
+  always_comb begin
+    for (int e = 0; e < SwBufEntries; e++) begin
+      turns_old[e] = (now_i[TimeW-1-:EpochW] - side_arrival_q[e][TimeW-1-:EpochW]) == EpochW'(3);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_old_q <= '0;
+    end else begin
+      for (int e = 0; e < SwBufEntries; e++) begin
+        if (in_valid_q && (wr_entry == EntryIdxW'(e))) begin
+          side_old_q[e] <= (in_key_q == '1);
+        end else if (turns_old[e]) begin
+          side_old_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // HEAD REGISTERS
   // The head of every VC is kept in flops, loaded from the row bus when the VC runs empty,
   // so the allocator starts from registers. Only the final select waits for the grant.
@@ -160,7 +189,7 @@ module okr_row_buf
       next_side[v].last = side_last_q[entry];
       next_side[v].len = side_len_q[entry];
       next_side[v].arrival = side_arrival_q[entry];
-      next_key[v] = age_key(now_next - side_arrival_q[entry]);
+      next_key[v] = side_old_q[entry] ? '1 : age_key(now_next - side_arrival_q[entry]);
 
       if (!left_if_pop[v]) begin
         pop_side[v] = row_i.side;

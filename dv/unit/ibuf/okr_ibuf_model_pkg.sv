@@ -66,7 +66,7 @@ package okr_ibuf_model_pkg;
     ibuf_disc_t               disc;
     vc_credit_t               free_read;
     vc_credit_t               free_walk;
-    logic       [1:0]         free_residue;
+    logic [1:0]               free_residue;
     int                       residue_count;
     bit                       empty;
     int                       occupancy;
@@ -573,11 +573,15 @@ package okr_ibuf_model_pkg;
       if (owed_known && read_frees.size() == 0 && walk_frees.size() == 0) begin
         avail = view_free(vc);
         if (!rogue && !avail)
-          error($sformatf("the rx's counts leave no slot for a flit sent with credit on VC %0d", vc));
+          error($sformatf("the rx's counts leave no slot for a flit sent with credit on VC %0d", vc
+                ));
       end else begin
         avail = 1'b1;
         if (rogue)
-          error($sformatf("testbench: flit on VC %0d sent without credit while the rx's counts are unsettled", vc));
+          error($sformatf(
+                "testbench: flit on VC %0d sent without credit while the rx's counts are unsettled",
+                vc
+                ));
       end
       if (!rogue) avail = 1'b1;
 
@@ -815,7 +819,7 @@ package okr_ibuf_model_pkg;
           pkt.decided = 1'b1;
           drop_pending(pkt);
           for (int i = 0; i < pkt.flits.size(); i++)
-            walk_out.push_back(slot_out_t'{vc: pkt.vc, sess: pkt.sess});
+          walk_out.push_back(slot_out_t'{vc: pkt.vc, sess: pkt.sess});
           disc_wait.delete(keep);
         end else if (cyc - obs.cyc > DiscardSlack) begin
           error($sformatf("discard on VC %0d (open %0d) matches no bad packet", obs.vc, obs.open));
@@ -877,7 +881,8 @@ package okr_ibuf_model_pkg;
         return;
       end
       exp = exp_row[queue_index].pop_front();
-      read_out.push_back(slot_out_t'{vc: exp_row_vc[queue_index][0], sess: exp_row_sess[queue_index].pop_front()});
+      read_out.push_back(slot_out_t
+'{vc: exp_row_vc[queue_index][0], sess: exp_row_sess[queue_index].pop_front()});
       read_flits[exp_row_vc[queue_index].pop_front()]++;
       if (row !== exp) begin
         error($sformatf(
@@ -937,8 +942,8 @@ package okr_ibuf_model_pkg;
           outs.delete(found);
           frees.delete(keep);
         end else if (cyc - frees[keep].cyc > FreeSlack) begin
-          error($sformatf("%s free on VC %0d matches no flit that left the buffer", what,
-                          frees[keep].vc));
+          error($sformatf(
+                "%s free on VC %0d matches no flit that left the buffer", what, frees[keep].vc));
           frees.delete(keep);
         end else begin
           keep++;
@@ -1032,18 +1037,26 @@ package okr_ibuf_model_pkg;
         if (used[s.free_read.vc] == 0)
           error($sformatf("free on VC %0d with no slot", s.free_read.vc));
         else used[s.free_read.vc]--;
-        read_frees.push_back(free_obs_t'{vc: int'(s.free_read.vc), cyc: cyc,
-                                         residue: s.free_residue[0],
-                                         sess: session ? sessions : -1});
+        read_frees.push_back(free_obs_t
+'{
+                                 vc: int'(s.free_read.vc),
+                                 cyc: cyc,
+                                 residue: s.free_residue[0],
+                                 sess: session ? sessions : -1
+                             });
       end
       if (s.free_walk.valid) begin
         frees_walk[s.free_walk.vc]++;
         if (used[s.free_walk.vc] == 0)
           error($sformatf("free on VC %0d with no slot", s.free_walk.vc));
         else used[s.free_walk.vc]--;
-        walk_frees.push_back(free_obs_t'{vc: int'(s.free_walk.vc), cyc: cyc,
-                                         residue: s.free_residue[1],
-                                         sess: session ? sessions : -1});
+        walk_frees.push_back(free_obs_t
+'{
+                                 vc: int'(s.free_walk.vc),
+                                 cyc: cyc,
+                                 residue: s.free_residue[1],
+                                 sess: session ? sessions : -1
+                             });
       end
       if (s.free_read.valid && s.free_walk.valid) hit_two_frees++;
       if ((s.free_read.valid || s.free_walk.valid) && s.wr.valid) hit_free_alloc++;
@@ -1246,8 +1259,12 @@ package okr_ibuf_model_pkg;
             if (cred_ret[v] < cred_exp[v])
               return $sformatf("VC %0d credited %0d of %0d", v, cred_ret[v], cred_exp[v]);
           end
-          return $sformatf("owed credits not all paid (%0d payable of %0d owed, residue %0d)",
-                           payable, Slots, residue_left());
+          return $sformatf(
+              "owed credits not all paid (%0d payable of %0d owed, residue %0d)",
+              payable,
+              Slots,
+              residue_left()
+          );
         end
         if (last.residue_count != residue_left())
           return $sformatf("residue count %0d, model %0d", last.residue_count, residue_left());

@@ -77,23 +77,23 @@ module tb_ibuf #(
   okr_inbuf #(
       .NumCols(NumCols)
   ) u_inbuf (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .wr_i        (wr),
-      .rel_i       (rel),
-      .disc_i      (disc),
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .wr_i           (wr),
+      .rel_i          (rel),
+      .disc_i         (disc),
       .session_start_i(session_start),
-      .free_o      (free),
-      .free_residue_o(free_residue),
+      .free_o         (free),
+      .free_residue_o (free_residue),
       .residue_count_o(residue_count),
-      .empty_o     (ibuf_empty),
-      .occupancy_o (occupancy),
-      .free_count_o(free_count),
-      .row_o       (row),
-      .row_credit_i(row_credit),
-      .cfg_i       (cfg),
-      .events_o    (ev_inbuf),
-      .err_o       (err_inbuf)
+      .empty_o        (ibuf_empty),
+      .occupancy_o    (occupancy),
+      .free_count_o   (free_count),
+      .row_o          (row),
+      .row_credit_i   (row_credit),
+      .cfg_i          (cfg),
+      .events_o       (ev_inbuf),
+      .err_o          (err_inbuf)
   );
 
   // TEST STATE
@@ -361,16 +361,16 @@ module tb_ibuf #(
     longint due;
     int     vc;
   } row_slot_t;
-  row_slot_t                 row_q             [MaxCols][$];
-  bit          [MaxCols-1:0] row_block = '0;
-  bit                        row_hold = 1'b0;  // every column stalled, beside row_block
-  int                        row_delay_min = 1;
-  int                        row_delay_max = 1;
-  vc_credit_t  [MaxCols-1:0] row_credit_drv;
+  row_slot_t row_q[MaxCols][$];
+  bit [MaxCols-1:0] row_block = '0;
+  bit row_hold = 1'b0;  // every column stalled, beside row_block
+  int row_delay_min = 1;
+  int row_delay_max = 1;
+  vc_credit_t [MaxCols-1:0] row_credit_drv;
 
   // DRIVERS
-  route_slot_t               route_slot;
-  row_slot_t                 row_slot;
+  route_slot_t route_slot;
+  row_slot_t row_slot;
 
   always @(posedge clk) begin
     #1;
@@ -1259,7 +1259,8 @@ module tb_ibuf #(
     b = legal_vc(1);
     z = legal_vc(2);
     set_route(20'h00400, 1'b1, 0, 0, 0, CauseNone);
-    for (int i = 0; i < 16; i++) set_route(DestBase + 20'h40 + 20'(i), 1'b1, 1, 1, i % NumVcs, CauseNone);
+    for (int i = 0; i < 16; i++)
+      set_route(DestBase + 20'h40 + 20'(i), 1'b1, 1, 1, i % NumVcs, CauseNone);
     row_block[0] = 1'b1;
 
     // Session 1 leaves 200 slots behind the stalled column
@@ -1325,14 +1326,15 @@ module tb_ibuf #(
     cfg_drv.port_reset = 1'b0;
     wait_cycles(60);
     if (ready)
-      model.error($sformatf("ready_o high after port reset with %0d slots held", model.total_used()));
+      model.error($sformatf("ready_o high after port reset with %0d slots held", model.total_used()
+                  ));
     row_block[0] = 1'b0;
     wait_until_ready(3000);
     link_on();
     wait_settled("advertise after port reset");
     if (model.residue_start != 0 || model.payable != Slots)
-      model.error($sformatf(
-                  "session after port reset started with residue %0d", model.residue_start));
+      model.error($sformatf("session after port reset started with residue %0d", model.residue_start
+                  ));
     for (int i = 0; i < 2; i++) enqueue(spec(legal_vc(i), DestBase + 20'h50 + 20'(i), 5));
     wait_quiet(2000, "advertise");
     expect_only(CauseOverrun, 1);
@@ -1390,8 +1392,8 @@ module tb_ibuf #(
       enqueue(spec(d, DestBase + 20'h68 + 20'(open), 4));
       wait_quiet(500, "discard_faults bad VC");
     end
-    expect_only(CausePoison, 6, CauseHdrCheck, 2, CauseDestRange, 2, CauseTruncation, 4,
-                CauseBadVc, 2);
+    expect_only(CausePoison, 6, CauseHdrCheck, 2, CauseDestRange, 2, CauseTruncation, 4, CauseBadVc,
+                2);
     expect_released(8);
     final_checks("discard_faults");
   endtask
@@ -1906,7 +1908,8 @@ module tb_ibuf #(
   // every route result comes in, the rest of the upstream queues is lost, and the link comes
   // back once the buffer has drained.
   // Every other session end, the output side stalls a while before link-down and stays stalled
-  // into the next session, so released packets are left as its residue.
+  // into the next session, so released packets are left as its residue. A long stall fills the
+  // buffer, and the next session then starts with part of the reserves held back.
   int residue_max = 0;
 
   task automatic cycle_sessions();
@@ -1917,7 +1920,7 @@ module tb_ibuf #(
       hold = below(2);
       if (hold) begin
         row_hold = 1'b1;
-        wait_cycles(below(150));
+        wait_cycles(below(2) ? below(150) : 300 + below(700));
       end
       tx_hold = 1'b1;
       wait_cycles(below(2) * 10);

@@ -60,44 +60,44 @@ package okr_swout_model_pkg;
   } sink_view_t;
 
   class swout_model;
-    int          num_rows;
-    int          num_cols;
-    int          my_col;
+    int num_rows;
+    int num_cols;
+    int my_col;
     int unsigned rng;
-    int          errors;
-    string       first_error;
-    longint      cyc;
+    int errors;
+    string first_error;
+    longint cyc;
 
-    swout_pkt    pkts             [         $];
-    int          streams          [NumStreams] [        $];
-    int          col_ptr          [NumStreams];
-    int          col_flit         [NumStreams];
-    int          tx_ptr           [NumStreams];
+    swout_pkt pkts[$];
+    int streams[NumStreams][$];
+    int col_ptr[NumStreams];
+    int col_flit[NumStreams];
+    int tx_ptr[NumStreams];
 
-    int          row_outstanding  [ MaxInputs] [   NumVcs];
-    int          col_inflight     [   MaxRows] [  MaxRows] [NumVcs];
-    int          col_open         [   MaxRows] [  MaxRows] [NumVcs];
-    int          tx_open          [   MaxRows] [   NumVcs];
-    int          tx_next          [   MaxRows] [   NumVcs];
+    int row_outstanding[MaxInputs][NumVcs];
+    int col_inflight[MaxRows][MaxRows][NumVcs];
+    int col_open[MaxRows][MaxRows][NumVcs];
+    int tx_open[MaxRows][NumVcs];
+    int tx_next[MaxRows][NumVcs];
 
-    int          last_row_pkt     [ MaxInputs] [   NumVcs];
-    int          last_col_pkt     [   MaxRows] [  MaxRows] [NumVcs];
-    sink_view_t  sink             [   MaxRows];
-    bit          allow_missing    [   MaxRows];
-    bit          port_reset_cuts  [   MaxRows];  // a cut may count as tx link down or port reset
-    longint      events           [   MaxRows] [NumCauses];
-    longint      err_records      [   MaxRows] [NumCauses];
-    longint      ev_tx_flits      [   MaxRows];
-    longint      ev_tx_pkts       [   MaxRows];
-    longint      tx_flits         [   MaxRows];
-    longint      tx_headers       [   MaxRows];
-    longint      tx_whole         [   MaxRows];
-    longint      partial          [   MaxRows];
-    longint      missing          [   MaxRows];
-    longint      excess_expected  [   MaxRows];
-    longint      tx_vc_flits      [   MaxRows] [   NumVcs];
-    longint      first_drain_event[   MaxRows];
-    longint      last_drain_event [   MaxRows];
+    int last_row_pkt[MaxInputs][NumVcs];
+    int last_col_pkt[MaxRows][MaxRows][NumVcs];
+    sink_view_t sink[MaxRows];
+    bit allow_missing[MaxRows];
+    bit port_reset_cuts[MaxRows];  // a cut may count as tx link down or port reset
+    longint events[MaxRows][NumCauses];
+    longint err_records[MaxRows][NumCauses];
+    longint ev_tx_flits[MaxRows];
+    longint ev_tx_pkts[MaxRows];
+    longint tx_flits[MaxRows];
+    longint tx_headers[MaxRows];
+    longint tx_whole[MaxRows];
+    longint partial[MaxRows];
+    longint missing[MaxRows];
+    longint excess_expected[MaxRows];
+    longint tx_vc_flits[MaxRows][NumVcs];
+    longint first_drain_event[MaxRows];
+    longint last_drain_event[MaxRows];
 
     function new(int rows, int cols, int column, int unsigned seed);
       num_rows = rows;

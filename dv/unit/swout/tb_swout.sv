@@ -136,32 +136,32 @@ module tb_swout #(
   // TRAFFIC SOURCES
   // A source makes packets just in time, so their arrival stamps track their real age unless a
   // test backdates them.
-  bit                        src_on            [NumInputs];
-  int                        src_left          [NumInputs];  // -1 runs until stopped
-  int                        src_rows          [NumInputs]                           [     $];
-  int                        src_vcs           [NumInputs]                           [     $];
-  int                        src_ptr           [NumInputs];
-  bit                        src_random        [NumInputs];
-  bit        [MaxPktFlits:1] src_lens          [NumInputs];
-  int                        src_depth         [NumInputs];
-  int                        src_gap           [NumInputs];
-  longint                    src_next          [NumInputs];
-  int                        src_age           [NumInputs];
+  bit                     src_on           [NumInputs];
+  int                     src_left         [NumInputs];  // -1 runs until stopped
+  int                     src_rows         [NumInputs]                           [     $];
+  int                     src_vcs          [NumInputs]                           [     $];
+  int                     src_ptr          [NumInputs];
+  bit                     src_random       [NumInputs];
+  bit     [MaxPktFlits:1] src_lens         [NumInputs];
+  int                     src_depth        [NumInputs];
+  int                     src_gap          [NumInputs];
+  longint                 src_next         [NumInputs];
+  int                     src_age          [NumInputs];
 
   // ROW-BUS DRIVERS
   // Each driver behaves like the input scheduler: it stays on a packet to its tail and moves
   // to another VC only while the current one has no row credit. A held driver finishes the
   // packets it has started and starts no new one.
-  int                        drv_q             [NumInputs]                           [NumVcs] [$];
-  int                        drv_flit          [NumInputs]                           [NumVcs];
-  int                        drv_credit        [NumInputs]                           [NumVcs];
-  int                        drv_cur           [NumInputs];
-  int                        drv_rr            [NumInputs];
-  bit                        drv_hold          [NumInputs];
-  int                        drv_idle_pct      [NumInputs];
-  due_t                      cred_pipe         [NumInputs]                           [     $];
-  int                        phantom_pct = 0;
-  longint                    phantom_sent = 0;
+  int                     drv_q            [NumInputs]                           [NumVcs] [$];
+  int                     drv_flit         [NumInputs]                           [NumVcs];
+  int                     drv_credit       [NumInputs]                           [NumVcs];
+  int                     drv_cur          [NumInputs];
+  int                     drv_rr           [NumInputs];
+  bit                     drv_hold         [NumInputs];
+  int                     drv_idle_pct     [NumInputs];
+  due_t                   cred_pipe        [NumInputs]                           [     $];
+  int                     phantom_pct = 0;
+  longint                 phantom_sent = 0;
 
   // LINK SINKS
   // At link-up the sink owes the tx every credit of its buffer and pays them back in the order
@@ -175,46 +175,46 @@ module tb_swout #(
     OweLate
   } owe_mode_e;
 
-  due_t                      sink_q            [  NumRows]                           [     $];
-  int                        sink_ready        [  NumRows]                           [NumVcs];
-  bit                        link_drv          [  NumRows];
-  bit                        sink_stuck        [  NumRows];
-  int                        sink_delay_min    [  NumRows];
-  int                        sink_delay_max    [  NumRows];
-  int                        sink_gap          [  NumRows];
-  int                        sink_max          [  NumRows];
-  longint                    sink_next         [  NumRows];
-  int                        sink_rr           [  NumRows];
-  int                        sink_held         [  NumRows]                           [NumVcs];
-  owe_mode_e                 owe_mode          [  NumRows];
-  int                        owe_delay         [  NumRows];
-  int                        owe_hold          [  NumRows];
-  int                        owe_hold_vc       [  NumRows];
-  bit                        owe_random        [  NumRows];
-  longint                    link_up_at        [  NumRows];
-  bit                        force_valid       [  NumRows];
-  int                        force_vc          [  NumRows];
-  int                        force_count       [  NumRows];
-  port_cfg_t                 cfg_drv           [  NumRows];
+  due_t                   sink_q            [NumRows] [     $];
+  int                     sink_ready        [NumRows] [NumVcs];
+  bit                     link_drv          [NumRows];
+  bit                     sink_stuck        [NumRows];
+  int                     sink_delay_min    [NumRows];
+  int                     sink_delay_max    [NumRows];
+  int                     sink_gap          [NumRows];
+  int                     sink_max          [NumRows];
+  longint                 sink_next         [NumRows];
+  int                     sink_rr           [NumRows];
+  int                     sink_held         [NumRows] [NumVcs];
+  owe_mode_e              owe_mode          [NumRows];
+  int                     owe_delay         [NumRows];
+  int                     owe_hold          [NumRows];
+  int                     owe_hold_vc       [NumRows];
+  bit                     owe_random        [NumRows];
+  longint                 link_up_at        [NumRows];
+  bit                     force_valid       [NumRows];
+  int                     force_vc          [NumRows];
+  int                     force_count       [NumRows];
+  port_cfg_t              cfg_drv           [NumRows];
 
   // MONITOR STATE
-  longint                    last_activity = 0;
-  longint                    last_tx           [  NumRows];
-  longint                    drain_rise        [  NumRows]                           [NumVcs];
-  longint                    drain_fall        [  NumRows]                           [NumVcs];
-  logic      [   NumVcs-1:0] drain_prev        [  NumRows];
+  longint                 last_activity = 0;
+  longint                 last_tx           [NumRows];
+  longint                 drain_rise        [NumRows] [NumVcs];
+  longint                 drain_fall        [NumRows] [NumVcs];
+  logic      [NumVcs-1:0] drain_prev        [NumRows];
 
   // COLUMN BUFFER RESIDENCE
   // Flits of one column buffer VC are timed from the column channel to their column credit.
   // Flits already held at the start are skipped, because the buffer is first in, first out.
-  bit                        watch_on = 1'b0;
-  int                        watch_row;
-  int                        watch_out;
-  int                        watch_vc;
-  int                        watch_skip;
-  int                        watch_count;
-  longint                    watch_worst;
-  longint                    watch_q           [        $];
+  bit                     watch_on = 1'b0;
+  int                     watch_row;
+  int                     watch_out;
+  int                     watch_vc;
+  int                     watch_skip;
+  int                     watch_count;
+  longint                 watch_worst;
+  longint                 watch_q           [      $];
 
   function automatic void watch_start(int row, int out_row, int vc);
     watch_row = row;
@@ -392,7 +392,7 @@ module tb_swout #(
   function automatic void release_hold(int out_row);
     for (int v = 0; v < NumVcs; v++) begin
       for (int k = 0; k < sink_held[out_row][v]; k++)
-        sink_q[out_row].push_back(due_t'{due: cyc + 1, vc: v});
+      sink_q[out_row].push_back(due_t'{due: cyc + 1, vc: v});
       sink_held[out_row][v] = 0;
     end
   endfunction
@@ -1918,7 +1918,7 @@ module tb_swout #(
     int     a;
     int     b;
     int     timeout;
-    int     ids      [$];
+    int     ids         [$];
     longint start;
     longint released;
     longint last_return;
@@ -1972,7 +1972,8 @@ module tb_swout #(
     end
     last_return = link_up_at[out_row];
     for (int v = 0; v < NumVcs; v++)
-      if (model.sink[out_row].last_return[v] > last_return) last_return = model.sink[out_row].last_return[v];
+      if (model.sink[out_row].last_return[v] > last_return)
+        last_return = model.sink[out_row].last_return[v];
     if (drain_rise[out_row][0] > last_return + timeout + 64 || drain_rise[out_row][0] < last_return + timeout)
       model.error($sformatf(
                   "VC 0 entered drain %0d cycles after the last return, timeout %0d",
@@ -2010,8 +2011,10 @@ module tb_swout #(
         model.error($sformatf("VC 0 packet %0d sent after the payment was not delivered", ids[k]));
     end
     if (model.missing[out_row] != 4)
-      model.error($sformatf("%0d packets discarded, the 4 sent with VC 0's credits held expected",
-                            model.missing[out_row]));
+      model.error($sformatf(
+                  "%0d packets discarded, the 4 sent with VC 0's credits held expected",
+                  model.missing[out_row]
+                  ));
     for (int k = 0; k < model.pkts.size(); k++) begin
       if (model.pkts[k].missing && k != ids[0] && k != ids[1] && k != ids[2] && k != ids[3])
         model.error($sformatf("VC %0d packet %0d was discarded", model.pkts[k].vc, k));
@@ -2028,12 +2031,12 @@ module tb_swout #(
   task automatic test_drain_burst();
     int     out_row;
     int     row;
-    int     vcs      [4];
+    int     vcs     [4];
     int     timeout;
     int     bound;
-    longint waiting  [4];
-    longint worst    [4];
-    longint served   [4];
+    longint waiting [4];
+    longint worst   [4];
+    longint served  [4];
     longint start;
     string  line;
     start_test();
@@ -2089,7 +2092,9 @@ module tb_swout #(
     end
     line = $sformatf("METRIC drain_burst bound=%0d slack=%0d", bound, DrainSlack);
     foreach (vcs[k]) begin
-      line = {line, $sformatf(" vc%0d_worst=%0d vc%0d_drained=%0d", vcs[k], worst[k], vcs[k], served[k])};
+      line = {
+        line, $sformatf(" vc%0d_worst=%0d vc%0d_drained=%0d", vcs[k], worst[k], vcs[k], served[k])
+      };
       if (worst[k] > bound + DrainSlack)
         model.error($sformatf(
                     "VC %0d asked for a discard for %0d cycles in column buffer %0d, bound %0d",
@@ -2099,7 +2104,8 @@ module tb_swout #(
                     bound
                     ));
       if (served[k] < timeout / 2)
-        model.error($sformatf("VC %0d drained %0d packets in %0d cycles", vcs[k], served[k], 4 * timeout));
+        model.error($sformatf(
+                    "VC %0d drained %0d packets in %0d cycles", vcs[k], served[k], 4 * timeout));
     end
     metrics.push_back(line);
     stop_sources();
@@ -2118,7 +2124,7 @@ module tb_swout #(
     int     a;
     int     id;
     int     second;
-    int     lens   [2];
+    int     lens    [2];
     longint start;
     start_test();
     out_row = 1 % NumRows;
@@ -2145,7 +2151,8 @@ module tb_swout #(
         if (model.pkts[id].tail_cycle < 0 && !model.pkts[id].partial)
           model.error($sformatf("packet %0d neither delivered nor cut", id));
         if (model.pkts[second].tail_cycle < 0 && !model.pkts[second].partial)
-          model.error($sformatf("packet %0d behind packet %0d neither delivered nor cut", second, id));
+          model.error($sformatf("packet %0d behind packet %0d neither delivered nor cut", second, id
+                      ));
       end
     end
     final_checks("link_down_sweep");
@@ -2209,8 +2216,12 @@ module tb_swout #(
                       model.partial[out_row],
                       model.missing[out_row],
                       model.tx_whole[out_row],
-                      model.count_of(out_row, CauseTxLinkDown),
-                      model.count_of(out_row, CauseTxPortReset)
+                      model.count_of(
+                          out_row, CauseTxLinkDown
+                      ),
+                      model.count_of(
+                          out_row, CauseTxPortReset
+                      )
                       ));
     if (model.partial[out_row] + model.missing[out_row] == 0)
       model.error("port reset cut or discarded nothing");
@@ -2365,7 +2376,7 @@ module tb_swout #(
           link_drv[o] = 1'b0;
           wait_cycles(20 + below(500));
           cfg_drv[o].ds_reserve = 8'(1 + below(9));
-          cfg_drv[o].ds_shared = OccW'(9 - int'(cfg_drv[o].ds_reserve) + below(40));
+          cfg_drv[o].ds_shared  = OccW'(9 - int'(cfg_drv[o].ds_reserve) + below(40));
           wait_cycles(4);
           link_drv[o] = 1'b1;
         end
@@ -2474,32 +2485,32 @@ module tb_swout #(
     max_cycles = 300000;
     model = new(NumRows, NumCols, MyCol, seed);
     case (test_name)
-      "line_rate_1":     test_line_rate(1);
-      "line_rate_5":     test_line_rate(5);
-      "line_rate_9":     test_line_rate(9);
-      "two_flows":       test_two_flows();
-      "shared_credit":   test_shared_credit();
-      "slow_credit":     test_slow_credit();
-      "grant_bound":     test_grant_bound();
-      "converge":        test_converge();
-      "excess_credit":   test_excess_credit();
-      "tx_link_down":    test_tx_link_down();
-      "stuck_output":    test_stuck_output();
-      "link_down_long":  test_link_down_long();
-      "link_share":      test_link_share();
-      "credit_starve":   test_credit_starve();
-      "drain_idle_vc":   test_drain_idle_vc();
-      "drain_shared":    test_drain_shared();
-      "advertise":       test_advertise();
-      "owed_drain":      test_owed_drain();
-      "drain_burst":     test_drain_burst();
-      "link_down_sweep": test_link_down_sweep();
-      "port_reset_sweep": test_port_reset_sweep();
+      "line_rate_1":       test_line_rate(1);
+      "line_rate_5":       test_line_rate(5);
+      "line_rate_9":       test_line_rate(9);
+      "two_flows":         test_two_flows();
+      "shared_credit":     test_shared_credit();
+      "slow_credit":       test_slow_credit();
+      "grant_bound":       test_grant_bound();
+      "converge":          test_converge();
+      "excess_credit":     test_excess_credit();
+      "tx_link_down":      test_tx_link_down();
+      "stuck_output":      test_stuck_output();
+      "link_down_long":    test_link_down_long();
+      "link_share":        test_link_share();
+      "credit_starve":     test_credit_starve();
+      "drain_idle_vc":     test_drain_idle_vc();
+      "drain_shared":      test_drain_shared();
+      "advertise":         test_advertise();
+      "owed_drain":        test_owed_drain();
+      "drain_burst":       test_drain_burst();
+      "link_down_sweep":   test_link_down_sweep();
+      "port_reset_sweep":  test_port_reset_sweep();
       "link_down_discard": test_link_down_discard();
-      "random":          test_random(RandomPlain);
-      "random_stalls":   test_random(RandomStalls);
-      "random_sessions": test_random(RandomSessions);
-      default:           model.error($sformatf("unknown test %s", test_name));
+      "random":            test_random(RandomPlain);
+      "random_stalls":     test_random(RandomStalls);
+      "random_sessions":   test_random(RandomSessions);
+      default:             model.error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
   end

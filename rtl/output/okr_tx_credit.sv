@@ -13,7 +13,7 @@ module okr_tx_credit #(
     input logic [okr_pkg::OccW-1:0] ds_shared_i,
     output logic [okr_pkg::NumVcs-1:0][AvailW-1:0] avail_o,
     output logic [okr_pkg::NumVcs-1:0][AvailW-1:0] reserve_o,  // reserve alone
-    output logic [okr_pkg::NumVcs-1:0] outstanding_o,
+    output logic [okr_pkg::NumVcs-1:0] taken_o,  // credits of own packets outstanding
     output logic [okr_pkg::NumVcs-1:0] returned_o,
     output logic [okr_pkg::OccW-1:0] credits_used_o,
     output logic excess_o,
@@ -108,8 +108,11 @@ module okr_tx_credit #(
   end
 
   // OUTSTANDING
-  logic [NumVcs-1:0][OutW:0] out_started;
-  logic [NumVcs-1:0][OutW:0] out_next;
+  // At link-up every credit is held by the downstream until its advertisement pays it
+  // back, so each VC is loaded with its reserve and VC 0 also with the shared pool.
+  logic [NumVcs-1:0][  OutW:0] out_started;
+  logic [NumVcs-1:0][  OutW:0] out_next;
+  logic [NumVcs-1:0][OutW-1:0] out_load;
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
@@ -121,6 +124,10 @@ module okr_tx_credit #(
       if (ret_hit[v]) begin
         out_next[v] = out_started[v] - {1'b0, ret_amount};
       end
+      out_load[v] = OutW'(ds_reserve_i);
+      if (v == 0) begin
+        out_load[v] = OutW'(ds_reserve_i) + OutW'(ds_shared_i);
+      end
     end
   end
 
@@ -128,11 +135,42 @@ module okr_tx_credit #(
     if (!rst_ni) begin
       out_q <= '0;
     end else if (reload_i) begin
-      out_q <= '0;
+      out_q <= out_load;
     end else begin
       for (int v = 0; v < NumVcs; v++) begin
         out_q[v] <= out_next[v][OutW-1:0];
       end
+    end
+  end
+
+  // CREDITS TAKEN BY PACKETS
+  // The part of the outstanding count that the VC's own packets took in this session. A
+  // return pays for it first and for the advertisement after, so credits the downstream
+  // still owes never look like a VC waiting on its own flits.
+  logic [NumVcs-1:0][OutW-1:0] taken_q;
+  logic [NumVcs-1:0][OutW-1:0] taken_started;
+  logic [NumVcs-1:0][OutW-1:0] taken_next;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      taken_started[v] = taken_q[v];
+      if (last_valid_q && (last_vc_q == VcW'(v))) begin
+        taken_started[v] = taken_q[v] + last_len_q;
+      end
+      taken_next[v] = taken_started[v];
+      if (ret_hit[v]) begin
+        taken_next[v] = (ret_amount > taken_started[v]) ? '0 : taken_started[v] - ret_amount;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else if (reload_i) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= taken_next;
     end
   end
 
@@ -170,8 +208,13 @@ module okr_tx_credit #(
 
   logic [NumVcs-1:0][AvailW-1:0] reserve_q;
 
+  // Clear both at link-up. Otherwise the first cycle of the session would see a figure
+  // worked out from the previous session's counts rather than from the load.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      avail_q   <= '0;
+      reserve_q <= '0;
+    end else if (reload_i) begin
       avail_q   <= '0;
       reserve_q <= '0;
     end else begin
@@ -209,8 +252,8 @@ module okr_tx_credit #(
   always_comb begin
     used_sum = '0;
     for (int v = 0; v < NumVcs; v++) begin
-      used_sum = used_sum + SumW'(out_q[v]);
-      outstanding_o[v] = (out_started[v] != '0);
+      used_sum   = used_sum + SumW'(out_q[v]);
+      taken_o[v] = (taken_started[v] != '0);
     end
   end
 
@@ -244,6 +287,19 @@ module okr_tx_credit #(
     end
   end
 
+`ifndef OKR_NO_ASSERT
+  logic [NumVcs-1:0][SumW-1:0] load_expect;
+  logic [  SumW-1:0]           total_expect;
+
+  always_comb begin
+    total_expect = SumW'(ds_shared_i);
+    for (int v = 0; v < NumVcs; v++) begin
+      load_expect[v] = SumW'(ds_reserve_i) + ((v == 0) ? SumW'(ds_shared_i) : '0);
+      total_expect   = total_expect + SumW'(ds_reserve_i);
+    end
+  end
+`endif
+
   `OKR_ASSERT(shared_limit_a, accept_i |-> shared_used <= SumW'(ds_shared_i))
   `OKR_ASSERT(one_start_a, $onehot0(start_grant_i))
   `OKR_ASSERT(start_fits_a, (|start_grant_i) |-> grant_len <= grant_avail)
@@ -251,6 +307,13 @@ module okr_tx_credit #(
   `OKR_ASSERT(reload_idle_a, reload_i |-> !last_valid_q)
   for (genvar v = 0; v < NumVcs; v++) begin : gen_vc_checks
     `OKR_ASSERT(out_range_a, !out_started[v][OutW] && !out_next[v][OutW])
+    `OKR_ASSERT(reload_load_a, reload_i |=> SumW'(out_q[v]) == $past(load_expect[v]))
+    `OKR_ASSERT(reload_held_a, reload_i |=> avail_o[v] == '0)
+    `OKR_ASSERT(taken_in_out_a, taken_q[v] <= out_q[v])
   end
+
+  // The whole downstream buffer is held right after link-up.
+  `OKR_ASSERT(reload_total_a, reload_i |=> used_sum == $past(total_expect))
+  `OKR_ASSERT(load_range_a, reload_i |-> (total_expect >> OutW) == '0)
 
 endmodule

@@ -2022,10 +2022,10 @@ module tb_swout #(
   endtask
 
   // DRAIN ARBITRATION
-  // The neighbor pays nothing after link-up, so every VC of the output drains at the same time.
-  // Four VCs of one column buffer each hold eight 1-flit packets, and their inputs keep the
-  // column channel busy, so every draining VC asks for a discard in every cycle. Each must still
-  // be served within the drain arbiter's bound.
+  // The neighbor pays nothing after link-up, so the four VCs that carry packets drain together.
+  // Each holds eight 1-flit packets in one column buffer, and their inputs keep the column
+  // channel busy, so every draining VC asks for a discard in every cycle. Each must still be
+  // served within the drain arbiter's bound of NumVcs cycles.
   localparam int unsigned DrainSlack = 6;  // channel to column buffer head, and grant to credit
 
   task automatic test_drain_burst();

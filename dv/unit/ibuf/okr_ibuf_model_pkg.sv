@@ -32,6 +32,12 @@ package okr_ibuf_model_pkg;
   // ready_o rises within this many cycles once nothing holds it low.
   localparam int ReadyBound = 8;
 
+  // A released packet that waits past half the arrival stamp's range leaves on the row bus as
+  // old, with a stamp 512 cycles before the current time. The cycles of that time against the
+  // testbench's are not specified, so the stamp and the marking are allowed this slack.
+  localparam int OldAge = 512;
+  localparam int OldSlack = 4;
+
   // An error record may be presented a few cycles away from the count it belongs to.
   localparam int RecordSlack = 8;
 
@@ -129,6 +135,7 @@ package okr_ibuf_model_pkg;
     int vc;
     logic [31:0] hdr;
     longint hdr_cycle;  // cycle the header was checked
+    longint rel_cycle;  // cycle of the release
     logic [FlitW-1:0] flits[$];  // flits written, in order
     int received;
     bit last_written;
@@ -268,6 +275,8 @@ package okr_ibuf_model_pkg;
     int_flit_t exp_row[NumQueues][$];
     int exp_row_vc[NumQueues][$];
     int exp_row_sess[NumQueues][$];
+    pkt_c exp_row_pkt[NumQueues][$];
+    longint old_flits;
     longint row_sent[MaxCols][NumVcs];
     longint row_back[MaxCols][NumVcs];
 
@@ -345,6 +354,7 @@ package okr_ibuf_model_pkg;
       all_pkts.delete();
       next_id = 0;
       released_pkts = 0;
+      old_flits = 0;
       released_flits = 0;
       disc_wait.delete();
       rogue_credits.delete();
@@ -352,6 +362,7 @@ package okr_ibuf_model_pkg;
         exp_row[q].delete();
         exp_row_vc[q].delete();
         exp_row_sess[q].delete();
+        exp_row_pkt[q].delete();
       end
       for (int c = 0; c < MaxCols; c++) begin
         for (int v = 0; v < NumVcs; v++) begin
@@ -771,8 +782,9 @@ package okr_ibuf_model_pkg;
               TimeW'(pkt.hdr_cycle)
               ));
       end
-      pkt.decided  = 1'b1;
-      pkt.released = 1'b1;
+      pkt.decided   = 1'b1;
+      pkt.released  = 1'b1;
+      pkt.rel_cycle = cyc;
       drop_pending(pkt);
       exp_rx_pkt++;
       released_pkts++;
@@ -793,6 +805,7 @@ package okr_ibuf_model_pkg;
         exp_row[queue_index].push_back(flit);
         exp_row_vc[queue_index].push_back(vc);
         exp_row_sess[queue_index].push_back(pkt.sess);
+        exp_row_pkt[queue_index].push_back(pkt);
       end
     endfunction
 
@@ -863,11 +876,29 @@ package okr_ibuf_model_pkg;
     endfunction
 
     // ROW BUS
+    // A packet is old once the top two bits of the current time are three ahead of those of its
+    // stamp at some time between its release and the cycle given, or when it is released
+    // already 512 cycles old.
+    function bit old_between(pkt_c pkt, int release_age, longint from_cycle, longint to_cycle);
+      longint mark;
+      if (pkt.rel_cycle - pkt.hdr_cycle >= release_age) return 1'b1;
+      mark = (pkt.hdr_cycle >> 8) + 3;
+      for (longint k = from_cycle >> 8; k <= (to_cycle >> 8); k++) begin
+        if (((k - mark) & 3) == 0 && k >= mark) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     function void check_row(int_flit_t row);
       int        queue_index;
       int        col;
       int        vc;
       int_flit_t exp;
+      pkt_c      pkt;
+      bit        old_sure;
+      bit        old_maybe;
+      bit        stamped_old;
+      int        offset;
       col = int'(row.side.out_col);
       vc  = int'(row.side.out_vc);
       if (col >= int'(num_cols)) begin
@@ -881,6 +912,35 @@ package okr_ibuf_model_pkg;
         return;
       end
       exp = exp_row[queue_index].pop_front();
+      pkt = exp_row_pkt[queue_index].pop_front();
+
+      // Stamp of an old packet
+      old_sure = old_between(pkt, OldAge + OldSlack, pkt.rel_cycle + OldSlack, cyc - OldSlack);
+      old_maybe = old_between(pkt, OldAge - OldSlack, pkt.rel_cycle - OldSlack, cyc + OldSlack);
+      stamped_old = 1'b0;
+      for (offset = OldAge; offset <= OldAge + OldSlack; offset++) begin
+        if (row.side.arrival == TimeW'(cyc - offset)) stamped_old = 1'b1;
+      end
+      if (old_sure && !stamped_old)
+        error($sformatf(
+              "row flit of packet %0d, %0d cycles after its header, has stamp %0d, expected one 512 to %0d cycles before %0d",
+              pkt.id,
+              cyc - pkt.hdr_cycle,
+              row.side.arrival,
+              OldAge + OldSlack,
+              TimeW'(cyc)
+              ));
+      if (stamped_old && row.side.arrival != exp.side.arrival) begin
+        if (!old_maybe)
+          error($sformatf(
+                "row flit of packet %0d has an old stamp %0d after only %0d cycles",
+                pkt.id,
+                row.side.arrival,
+                cyc - pkt.hdr_cycle
+                ));
+        old_flits++;
+        exp.side.arrival = row.side.arrival;
+      end
       read_out.push_back(slot_out_t
 '{vc: exp_row_vc[queue_index][0], sess: exp_row_sess[queue_index].pop_front()});
       read_flits[exp_row_vc[queue_index].pop_front()]++;

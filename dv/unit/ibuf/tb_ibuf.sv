@@ -82,6 +82,7 @@ module tb_ibuf #(
       .wr_i           (wr),
       .rel_i          (rel),
       .disc_i         (disc),
+      .now_i          (now),
       .session_start_i(session_start),
       .free_o         (free),
       .free_residue_o (free_residue),
@@ -560,8 +561,10 @@ module tb_ibuf #(
     test_done = 1'b1;
     foreach (metrics[i]) $display("%s", metrics[i]);
     if (model.errors == 0) begin
-      $display("tb_ibuf: %0d packets, %0d released (%0d flits), %0d flits sent, %0d cycles",
-               model.all_pkts.size(), model.released_pkts, model.released_flits, sent_flits, cyc);
+      $display(
+          "tb_ibuf: %0d packets, %0d released (%0d flits, %0d with an old stamp), %0d flits sent, %0d cycles",
+          model.all_pkts.size(), model.released_pkts, model.released_flits, model.old_flits,
+          sent_flits, cyc);
       $display("TEST PASSED %s", test_name);
       $finish;
     end else begin

@@ -84,7 +84,7 @@ package okr_swout_model_pkg;
     int last_col_pkt[MaxRows][MaxRows][NumVcs];
     sink_view_t sink[MaxRows];
     bit allow_missing[MaxRows];
-    bit port_reset_cuts[MaxRows];  // a cut may count as tx link down or port reset
+    bit port_reset_cuts[MaxRows];  // cuts come from port reset and count as such
     longint events[MaxRows][NumCauses];
     longint err_records[MaxRows][NumCauses];
     longint ev_tx_flits[MaxRows];
@@ -604,11 +604,10 @@ package okr_swout_model_pkg;
                   ));
         end
         if (port_reset_cuts[o]) begin
-          if (events[o][CauseTxLinkDown] > partial[o] ||
-              events[o][CauseTxLinkDown] + events[o][CauseDrain] + events[o][CauseTxPortReset] !=
-              partial[o] + missing[o])
+          if (events[o][CauseTxLinkDown] != 0 ||
+              events[o][CauseDrain] + events[o][CauseTxPortReset] != partial[o] + missing[o])
             error($sformatf(
-                  "output row %0d: %0d packets cut and %0d discarded whole, counted %0d tx link down, %0d drain and %0d port reset",
+                  "output row %0d: %0d packets cut by port reset and %0d discarded whole, counted %0d tx link down, %0d drain and %0d port reset",
                   o,
                   partial[o],
                   missing[o],

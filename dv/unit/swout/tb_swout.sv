@@ -2167,7 +2167,7 @@ module tb_swout #(
   // PORT RESET AROUND A START
   // As the link-down sweep, with port reset set while the link is up. The link layer then takes
   // the link down, and the port comes back once its tx discard is over. A packet cut at the pins
-  // may count as tx link down or tx port reset, and every packet not sent whole counts once.
+  // and every packet discarded whole count once as tx port reset.
   task automatic test_port_reset_sweep();
     int     out_row;
     int     a;
@@ -2223,8 +2223,10 @@ module tb_swout #(
                           out_row, CauseTxPortReset
                       )
                       ));
-    if (model.partial[out_row] + model.missing[out_row] == 0)
-      model.error("port reset cut or discarded nothing");
+    if (model.partial[out_row] == 0 || model.missing[out_row] == 0)
+      model.error("port reset did not both cut a packet and discard one whole");
+    if (model.count_of(out_row, CauseDrain) != 0)
+      model.error("the watchdog drained during the port reset sweep");
   endtask
 
   // LINK-DOWN DURING A DISCARD

@@ -8,6 +8,8 @@ module okr_tx_credit_fv
     input logic                         clk_i,
     input logic                         link_up_i,
     input link_credit_t                 tx_credit_i,
+    input logic        [3:0]            paid_i,  // owed credits in the return
+    input logic                         residue_free_i,  // a residue slot is freed
     input logic        [NumVcs-1:0]           start_grant_i,
     input logic        [NumVcs-1:0][LenW-1:0] start_len_i,
     input logic                         send_i,
@@ -84,13 +86,20 @@ module okr_tx_credit_fv
   );
 
   // SENDER AND DOWNSTREAM MODEL
-  // Per VC: flits reserved by a start and not yet sent, flits sent and held downstream, and
-  // credits on their way back through the credit input register.
+  // Per VC: flits reserved by a start and not yet sent, flits of the session held
+  // downstream, credits the downstream still owes from its advertisement, and credits on
+  // their way back through the credit input register. The residue counts the downstream
+  // slots held by earlier sessions. Each session starts with the whole pool owed.
   logic [NumVcs-1:0][CountW-1:0] unsent_q;
   logic [NumVcs-1:0][CountW-1:0] held_q;
+  logic [NumVcs-1:0][CountW-1:0] owed_q;
   logic [NumVcs-1:0][CountW-1:0] returning_q;
+  logic [CountW-1:0]             residue_q;
   logic [   LenW-1:0]            grant_len;
   logic [   VcW-1:0]             grant_vc;
+  logic [CountW-1:0]             pool_total;
+
+  assign pool_total = CountW'(NumVcs * Reserve + Shared);
 
   always_comb begin
     grant_len = '0;
@@ -105,13 +114,35 @@ module okr_tx_credit_fv
 
   logic [NumVcs-1:0][CountW-1:0] unsent_d;
   logic [NumVcs-1:0][CountW-1:0] held_d;
+  logic [NumVcs-1:0][CountW-1:0] owed_d;
   logic [NumVcs-1:0][CountW-1:0] returning_d;
+  logic [CountW-1:0]             residue_d;
+  logic [CountW+3:0]             held_sum;
+  logic [CountW+3:0]             owed_sum_d;
+  logic [CountW+3:0]             owed_sum;
 
   always_comb begin
+    held_sum = '0;
+    owed_sum = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      held_sum = held_sum + (CountW + 4)'(held_q[v]);
+      owed_sum = owed_sum + (CountW + 4)'(owed_q[v]);
+    end
+    residue_d = residue_q - CountW'(residue_free_i);
+    if (reload) begin
+      residue_d = residue_d + CountW'(held_sum);
+    end
+    owed_sum_d = '0;
     for (int v = 0; v < NumVcs; v++) begin
       unsent_d[v]    = unsent_q[v];
       held_d[v]      = held_q[v];
+      owed_d[v]      = owed_q[v];
       returning_d[v] = '0;
+      if (reload) begin
+        unsent_d[v] = '0;
+        held_d[v]   = '0;
+        owed_d[v]   = CountW'(Reserve) + ((v == 0) ? CountW'(Shared) : '0);
+      end
       if (start_grant_i[v]) begin
         unsent_d[v] = unsent_d[v] + CountW'(start_len_i[v]);
       end
@@ -120,9 +151,11 @@ module okr_tx_credit_fv
         held_d[v]   = held_d[v] + 1'b1;
       end
       if (tx_credit_i.valid && tx_credit_i.vc == VcW'(v)) begin
-        held_d[v]      = held_d[v] - CountW'(tx_credit_i.count);
+        owed_d[v]      = owed_d[v] - CountW'(paid_i);
+        held_d[v]      = held_d[v] - CountW'(tx_credit_i.count - paid_i);
         returning_d[v] = CountW'(tx_credit_i.count);
       end
+      owed_sum_d = owed_sum_d + (CountW + 4)'(owed_d[v]);
     end
   end
 
@@ -130,23 +163,22 @@ module okr_tx_credit_fv
     if (!rst_ni) begin
       unsent_q    <= '0;
       held_q      <= '0;
+      owed_q      <= '0;
       returning_q <= '0;
-    end else if (reload) begin
-      unsent_q    <= '0;
-      held_q      <= '0;
-      returning_q <= '0;
+      residue_q   <= '0;
     end else begin
       unsent_q    <= unsent_d;
       held_q      <= held_d;
+      owed_q      <= owed_d;
       returning_q <= returning_d;
+      residue_q   <= residue_d;
     end
   end
 
   // ASSUMPTIONS
   // Starts come one at a time, in session, for 1 to 9 flits that fit the available credits,
   // as the output VC allocator guarantees. A flit leaves only from a started packet, one per
-  // cycle. The downstream is honest: it returns 1 to 15 credits for flits it holds, including
-  // after link-down, when they are ignored.
+  // cycle.
   one_start_m: assume property (@(posedge clk_i) (start_grant_i & (start_grant_i - 1'b1)) == '0);
   start_session_m:
   assume property (@(posedge clk_i) start_grant_i == '0 || (rst_ni && accept && !reload));
@@ -156,33 +188,39 @@ module okr_tx_credit_fv
                        && AvailW'(grant_len) <= avail[grant_vc]));
   send_started_m:
   assume property (@(posedge clk_i) !send_i || (rst_ni && accept && unsent_q[send_vc_i] != '0));
+
+  // The downstream is honest. It returns 1 to 15 credits in session, each for a flit it
+  // held or for a credit it owes, and it pays owed credits only while more are owed than
+  // its residue holds. A return in the last cycle of a session is lost, as at the pins.
+  residue_free_m: assume property (@(posedge clk_i) !residue_free_i || residue_q != '0);
 `ifndef FV_POOL
   honest_return_m:
   assume property (@(posedge clk_i) !tx_credit_i.valid
-                   || (rst_ni && tx_credit_i.count != '0
-                       && CountW'(tx_credit_i.count) <= held_q[tx_credit_i.vc]));
-`endif
-
-  // The link comes up only while the downstream is ready, which it is once it holds
-  // nothing of the previous session.
-`ifndef FV_POOL
-  link_up_empty_m:
-  assume property (@(posedge clk_i) !rst_ni || !reload || held_q == '0);
+                   || (rst_ni && accept && tx_credit_i.count != '0
+                       && paid_i <= tx_credit_i.count
+                       && CountW'(paid_i) <= owed_q[tx_credit_i.vc]
+                       && CountW'(tx_credit_i.count - paid_i) <= held_q[tx_credit_i.vc]));
+  residue_paid_m:
+  assume property (@(posedge clk_i) !rst_ni || reload || owed_sum_d >= (CountW + 4)'(residue_d));
 `endif
 
   // PROPERTIES
   // Sent minus returned is the outstanding count of every VC, counting flits reserved by a
-  // start and not sent yet. The downstream never holds more than its reserve per VC plus the
-  // shared pool, and an honest downstream never sees its credits clipped.
+  // start and not sent yet and credits still owed from the advertisement. In the
+  // downstream's view (owed plus held per VC) the shared pool is never overdrawn, its buffer
+  // with the residue never overflows, and an honest downstream never sees a credit clipped.
   logic [NumVcs-1:0] conserved;
   logic [CountW+3:0] ds_shared_used;
+  logic [CountW-1:0] ds_count;
 
   always_comb begin
     ds_shared_used = '0;
     for (int v = 0; v < NumVcs; v++) begin
-      conserved[v] = CountW'(u_dut.out_started[v]) == unsent_q[v] + held_q[v] + returning_q[v];
-      if (held_q[v] > CountW'(ds_reserve_i)) begin
-        ds_shared_used = ds_shared_used + (CountW + 4)'(held_q[v] - CountW'(ds_reserve_i));
+      conserved[v] = CountW'(u_dut.out_started[v])
+          == unsent_q[v] + held_q[v] + owed_q[v] + returning_q[v];
+      ds_count = held_q[v] + owed_q[v];
+      if (ds_count > CountW'(ds_reserve_i)) begin
+        ds_shared_used = ds_shared_used + (CountW + 4)'(ds_count - CountW'(ds_reserve_i));
       end
     end
   end
@@ -216,6 +254,9 @@ module okr_tx_credit_fv
   no_excess_p: assert property (@(posedge clk_i) !rst_ni || !excess);
   ds_shared_p:
   assert property (@(posedge clk_i) !rst_ni || ds_shared_used <= (CountW + 4)'(ds_shared_i));
+  ds_occupancy_p:
+  assert property (@(posedge clk_i) !rst_ni
+                   || (CountW + 4)'(residue_q) + held_sum <= (CountW + 4)'(pool_total));
 `endif
 
   // HELPERS
@@ -245,7 +286,8 @@ module okr_tx_credit_fv
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       in_range[v] = u_dut.out_started[v] <= (AvailW + 1)'(ds_reserve_i) + (AvailW + 1)'(ds_shared_i)
-          && unsent_q[v] <= 12'd1023 && held_q[v] <= 12'd1023 && returning_q[v] <= 12'd15;
+          && unsent_q[v] <= pool_total && held_q[v] <= pool_total && owed_q[v] <= pool_total
+          && returning_q[v] <= 12'd15;
     end
   end
 
@@ -259,7 +301,10 @@ module okr_tx_credit_fv
   unsent_start_h:
   assert property (@(posedge clk_i) !rst_ni || !start_q
                    || unsent_q[start_vc_q] >= CountW'(start_len_q));
-  range_h: assert property (@(posedge clk_i) !rst_ni || !accept || in_range == '1);
+  range_h: assert property (@(posedge clk_i) !rst_ni || in_range == '1);
+  residue_h:
+  assert property (@(posedge clk_i) !rst_ni
+                   || (owed_sum >= (CountW + 4)'(residue_q) && residue_q <= pool_total));
 `endif
 
 endmodule

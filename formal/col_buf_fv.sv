@@ -18,6 +18,7 @@ module okr_col_buf_fv
   localparam int unsigned TagW = SeqW + 2;
   localparam int unsigned PtrW = $clog2(VcDepth);
   localparam int unsigned EntryW = VcW + PtrW;
+  localparam int unsigned WaitW = $clog2(NumVcs + 1);
 
   // RESET
   // The initial value is formal-only. It holds reset in the first cycle and never again.
@@ -148,10 +149,13 @@ module okr_col_buf_fv
     end
   end
 
+`ifndef FV_DRAIN
   in_order_p:
   assert property (@(posedge clk_i) !rst_ni || !out_valid_q
                    || (rd_data[TagW-1:0] == {rd_data[FlitW+1:FlitW], out_seq_q[out_vc_q]}));
   ready_p: assert property (@(posedge clk_i) !rst_ni || ready_ok == '1);
+
+`endif
 
   // The tenth flit of a VC is read, after its pointers have wrapped. This shows that the
   // assumptions leave room for real traffic.
@@ -198,8 +202,62 @@ module okr_col_buf_fv
     out_ok = credit.valid == out_valid_q && (!out_valid_q || credit.vc == out_vc_q);
   end
 
+`ifndef FV_DRAIN
   stored_h: assert property (@(posedge clk_i) !rst_ni || stored_ok == '1);
   reg_h: assert property (@(posedge clk_i) !rst_ni || reg_ok);
   out_h: assert property (@(posedge clk_i) !rst_ni || out_ok);
+
+`endif
+
+  // DRAIN GRANT BOUND
+  // Cycles that a VC has asked to drain a packet start without a pick. Every cycle with a
+  // request picks one, and the pointer moves past each pick, so a request held from any
+  // state is picked in its NumVcs-th cycle at the latest.
+  logic [NumVcs-1:0][WaitW-1:0] drain_wait_q;
+  logic [NumVcs-1:0]            drain_req;
+  logic [NumVcs-1:0]            drain_in_bound;
+  logic [NumVcs-1:0]            drain_rank_ok;
+  logic [   VcW:0]              drain_ptr;
+  logic                         drain_mask_ok;
+
+  assign drain_req = drain_i & waiting;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_wait_q <= '0;
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (!drain_req[v] || u_dut.drain_claim[v]) begin
+          drain_wait_q[v] <= '0;
+        end else if (drain_wait_q[v] != '1) begin
+          drain_wait_q[v] <= drain_wait_q[v] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // The pointer is the lowest VC with priority. A VC's rank is its distance from the
+  // pointer, and every cycle it waits takes at least one off its rank.
+  always_comb begin
+    drain_ptr     = '0;
+    drain_mask_ok = 1'b0;
+    for (int k = 0; k <= NumVcs; k++) begin
+      if (u_dut.u_drain_arb.mask_q == ~NumVcs'((1 << k) - 1)) begin
+        drain_mask_ok = 1'b1;
+        drain_ptr     = (VcW + 1)'(k % NumVcs);
+      end
+    end
+    for (int v = 0; v < NumVcs; v++) begin
+      drain_in_bound[v] = 32'(drain_wait_q[v]) < NumVcs;
+      drain_rank_ok[v]  = 32'(drain_wait_q[v]) + ((v + NumVcs - 32'(drain_ptr)) % NumVcs)
+          < NumVcs;
+    end
+  end
+
+`ifdef FV_DRAIN
+  drain_bound_p: assert property (@(posedge clk_i) !rst_ni || drain_in_bound == '1);
+  drain_mask_h: assert property (@(posedge clk_i) !rst_ni || drain_mask_ok);
+  drain_rank_h: assert property (@(posedge clk_i) !rst_ni || drain_rank_ok == '1);
+`endif
 
 endmodule

@@ -11,10 +11,12 @@ SEEDS      ?=
 .PHONY: ci lint test accept elab formal coverage mutants synth pnr gls gls_test gls_reset clean
 
 # M24 survives every test so far and is left out of CI until it is killed or waived. Coverage
-# is not in CI yet (see the README).
+# misses its targets (see the README), so CI reports it and fails only when it cannot run.
 CI_MUTANT_SKIP ?= M24
 
-ci: lint test elab formal
+ci: lint test
+	$(MAKE) coverage COVERAGE_STRICT=0
+	$(MAKE) elab formal
 	$(MAKE) mutants MUTANT_SKIP="$(CI_MUTANT_SKIP)"
 
 # LINT
@@ -33,20 +35,18 @@ lint:
 	done
 
 # TEST
+# The testbenches are built with line coverage and the cover points of dv/cover, for make coverage.
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)') \
+	python3 scripts/run_tests.py --jobs $(JOBS) --coverage $(if $(ONLY),--only '$(ONLY)') \
 	  $(if $(SEEDS),--seeds $(SEEDS))
 
 # COVERAGE
-# Runs the test list with line coverage and the cover points built in, then merges the data and
-# checks it against the targets. A test failure still gives the report, and fails the target.
+# Merges the coverage data of the passed tests of the last make test and checks it against the
+# targets. It builds and runs nothing, so after make test ONLY=... it reports on that subset.
 COVERAGE_STRICT ?= 1
 
 coverage:
-	@python3 scripts/run_tests.py --out build/coverage --jobs $(JOBS) --coverage \
-	  $(if $(ONLY),--only '$(ONLY)'); status=$$?; \
-	python3 scripts/coverage.py --out build/coverage \
-	  $(if $(filter 0,$(COVERAGE_STRICT)),--report-only) && exit $$status
+	python3 scripts/coverage.py --out build/test $(if $(filter 0,$(COVERAGE_STRICT)),--report-only)
 
 # ACCEPT
 # The acceptance runs at radix 64, outside CI. Each run must end within an hour.
@@ -79,7 +79,7 @@ formal:
 MUTANT_UNITS ?=
 MUTANT_SKIP  ?=
 mutants:
-	python3 scripts/mutants.py run --jobs $(JOBS) --parallel $(JOBS) \
+	python3 scripts/mutants.py run --jobs $(JOBS) --parallel $(JOBS) --coverage \
 	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(MUTANT_SKIP),--skip $(MUTANT_SKIP))
 
 # SYNTH

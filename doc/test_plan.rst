@@ -21,10 +21,15 @@ Sign-off rests on three measures:
 Coverage
 --------
 
-``make coverage`` runs the test list with Verilator line coverage and the cover
-properties built in. Coverage is collected over the RTL only, because the
-testbench files are switched off in ``dv/cover/cover.vlt``. The data of every
-test of the list is merged with ``verilator_coverage``.
+``make test`` builds every testbench with Verilator line coverage and the
+cover properties built in, and each test writes its own data file.
+``make coverage`` builds and runs nothing. It merges, with
+``verilator_coverage``, the data of the tests that passed in the last
+``make test`` and checks the result against the targets below, for the whole
+design and for each unit (each folder of ``rtl/``). Failing and ``xfail`` tests
+are left out of the figures. Coverage is collected over the RTL only, because
+the testbench files are switched off in ``dv/cover/cover.vlt``. Uncovered
+lines and branch arms are listed in ``build/test/coverage_misses.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -33,10 +38,10 @@ test of the list is merged with ``verilator_coverage``.
      - Target
      - Counted from
    * - Lines
-     - 90% of the design
+     - 90% of the design and of each unit
      - lines of the merged lcov file, per ``rtl/<unit>/``
    * - Branches
-     - 90% of the design
+     - 90% of the design and of each unit
      - arms of ``if`` and ``case`` statements that Verilator line coverage
        marks (an ``if`` without ``else`` has only its taken arm)
    * - Cover points
@@ -139,6 +144,42 @@ unmapped global word, an address in no region, a write to a read-only global
 register, an unmapped port register and a write to a read-only port register
 (``okr_csr_cover`` and ``okr_port_csr_cover``). A table access held behind a
 pending commit and the error response at the pins are covered too.
+
+Register tests
+--------------
+
+The register testbench (``tb_regs``) drives the APB port of the whole router,
+with every link down, in both builds (radix 4 dragonfly, radix 16 Clos). Its
+expected values come from the interface notes and the register header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``map``
+     - every register of the header at its address and reset value, a write of
+       ones to each, and the first and last entry of each table
+   * - ``errors``
+     - each cause of ``pslverr_o`` (unaligned, no register in the global
+       block, the port block or any block, a port at or above ``NumPorts``, a
+       read-only register, an unprivileged write, a read with strobes), with
+       read data zero and nothing written, on the register itself or on any
+       other
+   * - ``strobes``
+     - each read-write register written one byte lane at a time, and with no
+       strobe
+   * - ``commit``
+     - table writes and reads against the shadow bank across two commits, the
+       16-cycle hold after a commit and none after a write of the active bank,
+       and ``ECC_INJECT``
+   * - ``tree_timeout``
+     - port and table reads and writes that no tile answers end with
+       ``pslverr_o`` after 64 cycles, and the next access gets its own answer
+   * - ``reset``
+     - reset in the middle of an access and with an access waiting, an access
+       in the first cycle after reset, and ``pready_o`` low in reset and for two
+       cycles after it
 
 Mutants
 -------

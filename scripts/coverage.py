@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Merge the coverage data of a test run with verilator_coverage and check it against the targets."""
+"""Merge the coverage data of the last test run with verilator_coverage and check it against
+the targets."""
 import argparse
 import collections
 import glob
@@ -45,9 +46,28 @@ def declared_points():
     return points
 
 
+def passed_tests(out):
+    """Tests of the run's summary that passed, as (config, name, seed)."""
+    summary = os.path.join(out, "summary.txt")
+    if not os.path.exists(summary):
+        sys.exit(f"coverage: no test run in {out} (no summary.txt), run make test first")
+    tests, failed = [], 0
+    with open(summary) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) < 2 or fields[0] not in ("PASS", "XPASS", "FAIL", "XFAIL"):
+                continue
+            tag = fields[1].rstrip(":")
+            if fields[0] in ("PASS", "XPASS"):
+                tests.append(tuple(tag.split("/")))
+            else:
+                failed += 1
+    return tests, failed
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--out", default="build/coverage", help="folder of the test run")
+    parser.add_argument("--out", default="build/test", help="folder of the test run")
     parser.add_argument("--line-target", type=float, default=90.0)
     parser.add_argument("--branch-target", type=float, default=90.0)
     parser.add_argument("--report-only", action="store_true",
@@ -55,9 +75,16 @@ def main():
     args = parser.parse_args()
 
     # MERGE
-    inputs = sorted(glob.glob(os.path.join(args.out, "*", "cov_*.dat")))
-    if not inputs:
-        sys.exit(f"coverage: no coverage data under {args.out}")
+    # Only the tests that passed in the last run count, so that neither a failing test nor the
+    # data of an earlier run reaches the figures.
+    tests, left_out = passed_tests(args.out)
+    inputs = [os.path.join(args.out, c, f"cov_{n}_{s}.dat") for c, n, s in tests]
+    missing = [p for p in inputs if not os.path.exists(p)]
+    if not tests or missing:
+        for path in missing:
+            print(f"coverage: no data from a passed test, {path}")
+        sys.exit("coverage: the test run has no usable coverage data (built without --coverage?)")
+    print(f"coverage: {len(inputs)} passed tests merged, {left_out} failed tests left out")
     merged = os.path.join(args.out, "merged.dat")
     info = os.path.join(args.out, "merged.info")
     subprocess.run(["verilator_coverage", "--write", merged] + inputs, check=True)
@@ -84,7 +111,7 @@ def main():
         page = keys.get("page", "")
         if page.startswith("v_line/") and unit_of(keys.get("f", "")):
             if keys.get("o") in BRANCH_ARMS:
-                key = (keys["f"], keys["l"], keys.get("n"), keys["o"])
+                key = (keys["f"], int(keys["l"]), keys.get("n", ""), keys["o"])
                 unit = unit_of(keys["f"])
                 branches[unit][key] = branches[unit].get(key, 0) + count
         elif page.startswith("v_user/"):
@@ -93,9 +120,9 @@ def main():
             points[(module, keys.get("o", ""))] += count
 
     # REPORT
-    failed = False
     print(f"{'unit':10} {'lines':>22} {'branches':>22}")
     totals = [0, 0, 0, 0]
+    misses = []
     for unit in sorted(set(lines) | set(branches)):
         line_hit = sum(1 for c in lines[unit].values() if c)
         branch_hit = sum(1 for c in branches[unit].values() if c)
@@ -103,15 +130,28 @@ def main():
                   totals[2] + branch_hit, totals[3] + len(branches[unit])]
         print(f"{unit:10} {percent(line_hit, len(lines[unit])):>22} "
               f"{percent(branch_hit, len(branches[unit])):>22}")
+        misses += below(unit, "line", line_hit, len(lines[unit]), args.line_target)
+        misses += below(unit, "branch", branch_hit, len(branches[unit]), args.branch_target)
     print(f"{'design':10} {percent(totals[0], totals[1]):>22} {percent(totals[2], totals[3]):>22}")
-    line_pct = 100.0 * totals[0] / max(totals[1], 1)
-    branch_pct = 100.0 * totals[2] / max(totals[3], 1)
-    if line_pct < args.line_target or totals[1] == 0:
-        print(f"MISSED line target {args.line_target:.0f}%")
-        failed = True
-    if branch_pct < args.branch_target or totals[3] == 0:
-        print(f"MISSED branch target {args.branch_target:.0f}%")
-        failed = True
+    misses += below("design", "line", totals[0], totals[1], args.line_target)
+    misses += below("design", "branch", totals[2], totals[3], args.branch_target)
+    for miss in misses:
+        print(f"MISSED {miss}")
+    failed = bool(misses)
+
+    # Uncovered lines and branch arms, for the reader of the annotated sources
+    listing = os.path.join(args.out, "coverage_misses.txt")
+    with open(listing, "w") as handle:
+        for unit in sorted(lines):
+            for (source, number), count in sorted(lines[unit].items()):
+                if not count:
+                    handle.write(f"line   {source}:{number}\n")
+        for unit in sorted(branches):
+            for (source, number, _, arm), count in sorted(branches[unit].items()):
+                if not count:
+                    handle.write(f"branch {source}:{number} {arm}\n")
+    print(f"coverage: uncovered lines and branches in {listing}, annotated sources in "
+          f"{os.path.join(args.out, 'annotated')}")
 
     # A declared point that no build instantiated counts as missed.
     for point in declared_points():
@@ -132,6 +172,13 @@ def main():
         return 0
     print("coverage: targets missed")
     return 1
+
+
+def below(unit, measure, hit, total, target):
+    # A unit with no branches meets its branch target, but the design must have points.
+    if (total == 0 and unit != "design") or (total and 100.0 * hit / total >= target):
+        return []
+    return [f"{unit} {measure} target {target:.0f}%"]
 
 
 def percent(hit, total):

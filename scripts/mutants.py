@@ -139,7 +139,7 @@ def apply(row, root):
     return True
 
 
-def run_one(row, selection, pool_fds, jobs):
+def run_one(row, selection, pool_fds, jobs, coverage):
     work = os.path.join("build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -149,7 +149,8 @@ def run_one(row, selection, pool_fds, jobs):
         return row, "GONE    ", False, []
     result = subprocess.run(["python3", "scripts/run_tests.py", "--out", "build/test",
                              "--only", selection, "--jobs", str(jobs), "--timeout", "900",
-                             "--jobserver", ",".join(str(fd) for fd in pool_fds)],
+                             "--jobserver", ",".join(str(fd) for fd in pool_fds)]
+                            + (["--coverage"] if coverage else []),
                             cwd=work, capture_output=True, text=True, pass_fds=pool_fds)
     text = result.stdout
     with open(os.path.join(work, "result.txt"), "w") as handle:
@@ -183,7 +184,8 @@ def run(args):
     survivors = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         for row, status, killed, killers in pool.map(
-                lambda r: run_one(r, args.test or r["test"], pool_fds, args.jobs), rows):
+                lambda r: run_one(r, args.test or r["test"], pool_fds, args.jobs, args.coverage),
+                rows):
             survivors += 0 if killed else 1
             print(f"{row['id']} {status} {row['file']}:{row['line']}  {row['old']}  ->  "
                   f"{row['new']}", flush=True)
@@ -209,6 +211,8 @@ def main():
     r.add_argument("--parallel", type=int, default=4, help="mutants run at once")
     r.add_argument("--test", default="", help="run every mutant against this selection instead")
     r.add_argument("--skip", nargs="*", help="known survivors left out of this run")
+    # Built as make test builds, a mutant's copy reuses the test binaries' compiled objects.
+    r.add_argument("--coverage", action="store_true", help="build with coverage, as make test")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

@@ -1,6 +1,6 @@
 `verilator_config
-// Coverage counts the design only.
-coverage_off -file "*dv/tb/*"
-coverage_off -file "*dv/unit/*"
-coverage_off -file "*dv/bfm/*"
-coverage_off -file "*dv/tlm/*"
+// The figures count the design only. These files are testbench code.
+coverage_off -file "*dv/tb/*"   // router testbench
+coverage_off -file "*dv/unit/*" // unit testbenches and their models
+coverage_off -file "*dv/bfm/*"  // bus-functional models
+coverage_off -file "*dv/tlm/*"  // transaction-level model and scoreboard

@@ -110,22 +110,35 @@ like this router has debited that VC. Only overrun flits go uncredited.
 ``ready_o`` follows the session. Outside a session it rises when the port is
 out of port reset and no packet that the tx began to discard in port reset is
 still in the middle. After a port reset it also waits for an empty buffer and
-an idle ingress. Once the link is up it stays high until the session ends. A
-new session starts only after ``link_up_i`` has been seen low since the
-previous one ended. A port reset during a session ends it, and its open
-packets count as link down.
+an idle ingress. Once the link is up it stays high until the session ends.
+After a session end it is low for one cycle and rises again whatever the
+buffer still holds. A new session starts only after ``link_up_i`` has been
+seen low since the previous one ended. A port reset during a session ends it,
+and its open packets count as link down.
 
-The accounting counts the upstream's view, not the slots. At session start
-every VC's count is loaded with what the rx owes on it (9 on each VC, and 184
-more on VC 0), and the input buffer copies its ownership bitmap into a residue
-bitmap. A free reports whether its slot was residue. A free of a session slot
-lowers its VC's count and owes a credit as before. A residue free, and each
-slot free at session start, adds one to a payable count, and the credit
-return pays owed credits from it (VCs 1 to 7 first, round robin, then VC 0),
-up to 15 at a time, lowering the VC's count as it pays. The payable count
-never exceeds the owed credits minus the residue, so a write legal by the
-counts always finds a free slot. A credit is owed for a freed slot only when
-the session is active in the cycle of the free.
+The accounting counts the upstream's view, not the slots. Outside a session
+every VC's count sits at what a new session owes on it (9 on each VC, and 184
+more on VC 0), so no flit finds a slot in the cycle a session starts. In a
+session a VC's count rises by each flit written and falls by each session slot
+freed and each owed credit paid. Frees reach the counts one cycle late, which
+keeps the shared-pool sum off the free path. The count only stays high for one
+more cycle, and the credit for the slot leaves later than that. The pool is
+recomputed each cycle from the per-VC counts, and a write adds one to it when
+its VC's reserve is already used.
+
+A free of a session slot owes a credit on its VC. A free of a residue slot
+owes nothing and adds one to a payable count instead. The payable count is
+loaded in the cycle after the start with the slots that were free at the
+start (256 minus the input buffer's residue count). From then on it equals
+the owed credits minus the residue, so a write legal by the counts always
+finds a free slot. Each cycle the credit return pays the next owed credits in
+the order of the interface document, up to 15 of one VC and never more than
+is payable, and lowers the owed count and the VC's count by the same amount.
+A payment joins the pending credits of its VC. The first owed credits leave
+at ``rx_credit_o`` six cycles after ``link_up_i`` rises. A credit is owed for
+a freed slot only when the session is active in the cycle of the free. At the
+end of a session the pending, owed and payable counts return to their idle
+values.
 
 Route results come back a fixed number of cycles after their header, in
 order. Several closed packets of one VC can wait for their results, for
@@ -146,6 +159,14 @@ Each bank has a free list, and an ownership bitmap covers all 256 slots.
 Allocating an owned slot or freeing a free one is logged with the slot number.
 A buffer that stays idle for ``LEAK_TIMEOUT`` cycles with slots still owned
 reports a leak.
+
+When a session starts, the buffer copies its ownership bitmap, as it stands
+after that cycle's frees, into a residue bitmap, and loads a residue count
+with the slots it holds. Every free reports whether its slot was residue and
+clears the slot's residue bit, so a residue slot that is freed and written
+again belongs to the new session. A free in the start cycle itself is
+reported as residue, because the new session already counts that slot as
+free.
 
 The leak check counts idle cycles, in which nothing is written, read,
 released, discarded or walked and no released packet waits in a queue. A
@@ -299,7 +320,10 @@ until the watchdog drained it. The credit unit registers each start and adds it 
 outstanding count a cycle later, which keeps the adders off the allocation
 path. Its figure of available credits is a cycle old and corrected for the
 registered start, so a return in the previous cycle only makes it
-conservative.
+conservative. At link-up the unit loads the outstanding counts with the
+whole downstream buffer and clears the available figure in the same cycle,
+because a figure worked out from the previous session's counts would let a
+packet start before the advertisement.
 
 The link arbiter grants one flit per cycle among the owned VCs with a flit
 ready. The grant reads the column buffer RAM, the flit is selected in the next
@@ -330,8 +354,11 @@ Stuck-output watchdog
 ---------------------
 
 The watchdog keeps a timer and a drain flag per output VC, with the rules of
-the interface document. A VC counts as busy while it has credits outstanding,
-owns or has claimed a packet, holds a flit in the tx queue, or has a packet
+the interface document. Beside each VC's outstanding count the credit unit
+keeps the part taken by the VC's own packets in this session. It is cleared at
+link-up, rises at each start and falls by each return, clipped at zero. A VC
+counts as busy while that part is not zero, or while it owns or has claimed a
+packet, holds a flit in the tx queue, or has a packet
 start at the head of any column buffer. A credit return reaches the watchdog
 one cycle after the pins, and the VC enters drain ``WDOG_TIMEOUT`` + 2 cycles
 after the last return at the pins.
@@ -346,6 +373,62 @@ no stub at a column head.
 Drain also ends at link-up, because a link that stays down longer than the
 timeout would otherwise keep every VC in drain until the advertisement of the
 new session is paid back.
+
+Grant bounds
+------------
+
+Every arbiter of the switch and the output grants a request that keeps asking
+within a fixed bound. The bounds below are in cycles unless they count grants,
+and each is checked by a concurrent assertion in simulation. In the subswitch a
+request that has lost 16 * ``NumCols`` cycles in a row turns urgent and beats
+every request that is not urgent, so age can delay a request but never
+starve it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Arbiter
+     - A request that keeps asking is granted within
+     - Assertion
+   * - Subswitch allocator, per row-buffer VC that stays eligible
+     - (16 + 2 * ``NumVcs`` - 1) * ``NumCols`` cycles: 62 at radix 4, 124 at
+       radix 16 and 248 at radix 64
+     - ``okr_sw_alloc`` ``grant_bound_a``, and ``make formal`` at radix 4
+   * - Output VC claim, per column buffer with a packet start at its head
+     - ``NumRows`` cycles in which the VC can take a claim
+     - ``okr_rr_arb`` ``pass_bound_a``
+   * - Shared-pool waiter, per VC whose start does not fit
+     - ``NumVcs`` - 1 other waiters
+     - ``okr_rr_arb`` ``pass_bound_a``
+   * - Packet start, per VC whose start fits
+     - ``NumVcs`` cycles
+     - ``okr_rr_arb`` ``pass_bound_a``, and ``make formal`` at radix 4
+   * - Link, dragonfly build, per VC with a flit ready
+     - ``NumVcs`` cycles
+     - ``okr_rr_arb`` ``pass_bound_a``
+   * - Link, Clos build, per VC with a flit ready
+     - fewer than 2 * (q0 + q1 + q2 + q3) grants of other VCs, where qt is
+       the quantum of class t
+     - ``okr_link_arb`` ``grant_bound_a``
+   * - Drain pick, per draining VC with a packet start at a column-buffer
+       head
+     - ``NumVcs`` cycles
+     - ``okr_col_buf`` ``drain_bound_a``
+   * - Discard read, per VC of one column buffer
+     - 2 * ``NumVcs`` cycles
+     - ``okr_output`` ``disc_bound_a``
+
+The Clos link bound follows from deficit round robin. A VC that keeps asking
+sees at most two turns of each other class and one grant of the other VC of its
+own class. The waiter's start is not bounded in cycles alone, because it
+waits for downstream credits, which the watchdog bounds.
+
+A discard read and a link read of one column buffer cannot share a cycle. The
+link read goes first, and a discard it keeps off the buffer takes the buffer in
+the next cycle, when the link arbiter does not see the VCs whose head is in
+that buffer. Without this turn a VC streaming from one column buffer could hold
+off its discards for as long as it streams. In the Clos build a class whose
+VCs are all held back this way counts as dry for that cycle.
 
 CSR block and error log
 -----------------------

@@ -142,6 +142,9 @@ pnr:
 # The radix-4 router is synthesized flat onto ASAP7 cells and RAM macros. gls_test runs one router
 # test with traffic on that netlist in Verilator, and gls_reset starts it from unknown
 # values in Icarus and checks that every control output is known after reset.
+# gls_test verilates each unit of the netlist as its own library, because Verilator took 1 GB
+# for the 25,000 cells of one input buffer and the netlist has 500,000. It simulates the flops
+# from dv/gls/okr_gls_flops.v, which it first compares with the PDK's models in Icarus.
 GLS_WORK    ?= $(CURDIR)/build/gls
 GLS_BUILD   ?= dragonfly
 GLS_TEST    ?= random
@@ -151,6 +154,10 @@ GLS_NETLIST  = $(GLS_WORK)/okr_router_$(GLS_BUILD)_2x2.v
 GLS_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GLS_MODELS   = $(shell cat rtl/common/asap7_models/asap7_models.f)
+GLS_SEQ      = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*SEQ_RVT*.v)
+GLS_BLOCKS   = okr_ingress okr_inbuf okr_route okr_switch okr_output okr_port_csr
+GLS_JOBS    ?= 2
+GLS_FLAGS    = -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 
 gls: gls_test gls_reset
 
@@ -164,13 +171,22 @@ $(GLS_NETLIST):
 	grep -q '^module okr_router_netlist(' $@
 
 gls_test: $(GLS_NETLIST)
-	verilator --main --exe --timing --assert -O1 -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique --Mdir $(GLS_WORK)/test_$(GLS_BUILD) -o tb \
-	  --top-module tb_router -GBuild=$(GLS_VARIANT) -GNumRows=2 -GNumCols=2 \
+	for m in pdk model; do \
+	  iverilog -g2012 -o $(GLS_WORK)/flops_$$m.vvp -s tb_gls_flops dv/gls/tb_gls_flops.sv \
+	    $$([ $$m = pdk ] && echo $(GLS_SEQ) || echo dv/gls/okr_gls_flops.v) > $(GLS_WORK)/flops_$$m.build.log 2>&1 \
+	    && vvp -n $(GLS_WORK)/flops_$$m.vvp > $(GLS_WORK)/flops_$$m.log 2>&1 \
+	    || { echo "gls_test: flop check failed, see $(GLS_WORK)/flops_$$m.build.log"; exit 1; }; \
+	done
+	grep '^FLOPS' $(GLS_WORK)/flops_model.log
+	cmp $(GLS_WORK)/flops_pdk.log $(GLS_WORK)/flops_model.log
+	python3 dv/gls/verilate_netlist.py --netlist $(GLS_NETLIST) --out $(GLS_WORK)/test_$(GLS_BUILD) \
+	  --jobs $(GLS_JOBS) $(addprefix --block ,$(GLS_BLOCKS)) $(addprefix --flag=,$(GLS_FLAGS)) \
+	  $(addprefix --source ,$(GLS_MODELS) $(filter-out $(GLS_SEQ),$(GLS_CELLS)) dv/gls/okr_gls_flops.v) -- \
+	  --main --exe --timing --assert -o tb --top-module tb_router -GBuild=$(GLS_VARIANT) -GNumRows=2 -GNumCols=2 \
 	  +incdir+rtl/common rtl/pkg/okr_pkg.sv -f dv/dv.f dv/gls/okr_router_gls.sv \
-	  $(GLS_NETLIST) $(GLS_MODELS) $(GLS_CELLS) --build -j 2 > $(GLS_WORK)/test_$(GLS_BUILD).build.log 2>&1 \
+	  > $(GLS_WORK)/test_$(GLS_BUILD).build.log 2>&1 \
 	  || { echo "gls_test: build failed, see $(GLS_WORK)/test_$(GLS_BUILD).build.log"; exit 1; }
-	$(GLS_WORK)/test_$(GLS_BUILD)/tb +test=$(GLS_TEST) +seed=$(GLS_SEED) +verilator+rand+reset+2 \
+	$(GLS_WORK)/test_$(GLS_BUILD)/top/tb +test=$(GLS_TEST) +seed=$(GLS_SEED) +verilator+rand+reset+2 \
 	  +verilator+seed+$$(( $(GLS_SEED) + 1 )) > $(GLS_WORK)/test_$(GLS_BUILD).log 2>&1; \
 	  code=$$?; grep '^TEST \|^METRIC' $(GLS_WORK)/test_$(GLS_BUILD).log; \
 	  [ $$code -eq 0 ] && grep -q '^TEST PASSED' $(GLS_WORK)/test_$(GLS_BUILD).log \

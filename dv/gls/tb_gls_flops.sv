@@ -28,7 +28,7 @@ module tb_gls_flops;
       .CLK   (clk)
   );
 
-  task automatic sample(int unsigned step);
+  task automatic sample (int unsigned step);
     if (step > 4) begin
       $display("%0d %b %b %b %b", step, resetn, setn, q, qn);
       ones += (q === 1'b1) + (qn === 1'b1);
@@ -56,14 +56,14 @@ module tb_gls_flops;
         1: setn = 1'b0;
         2, 3: begin
           resetn = 1'b1;
-          setn = 1'b1;
+          setn   = 1'b1;
         end
         default: ;
       endcase
       if (!resetn && !setn) setn = 1'b1;
-      #0.25 sample(step);
+      #0.25 sample (step);
       #0.25 clk = 1'b1;
-      #0.25 sample(step);
+      #0.25 sample (step);
       #0.25;
     end
     $display("FLOPS ones %0d zeros %0d", ones, zeros);

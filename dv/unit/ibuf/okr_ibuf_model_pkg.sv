@@ -32,6 +32,12 @@ package okr_ibuf_model_pkg;
   // ready_o rises within this many cycles once nothing holds it low.
   localparam int ReadyBound = 8;
 
+  // A released packet that waits past half the arrival stamp's range leaves on the row bus as
+  // old, with a stamp 512 cycles before the current time. The cycles of that time against the
+  // testbench's are not specified, so the stamp and the marking are allowed this slack.
+  localparam int OldAge = 512;
+  localparam int OldSlack = 4;
+
   // An error record may be presented a few cycles away from the count it belongs to.
   localparam int RecordSlack = 8;
 
@@ -66,7 +72,7 @@ package okr_ibuf_model_pkg;
     ibuf_disc_t               disc;
     vc_credit_t               free_read;
     vc_credit_t               free_walk;
-    logic       [1:0]         free_residue;
+    logic [1:0]               free_residue;
     int                       residue_count;
     bit                       empty;
     int                       occupancy;
@@ -129,6 +135,7 @@ package okr_ibuf_model_pkg;
     int vc;
     logic [31:0] hdr;
     longint hdr_cycle;  // cycle the header was checked
+    longint rel_cycle;  // cycle of the release
     logic [FlitW-1:0] flits[$];  // flits written, in order
     int received;
     bit last_written;
@@ -268,6 +275,8 @@ package okr_ibuf_model_pkg;
     int_flit_t exp_row[NumQueues][$];
     int exp_row_vc[NumQueues][$];
     int exp_row_sess[NumQueues][$];
+    pkt_c exp_row_pkt[NumQueues][$];
+    longint old_flits;
     longint row_sent[MaxCols][NumVcs];
     longint row_back[MaxCols][NumVcs];
 
@@ -345,6 +354,7 @@ package okr_ibuf_model_pkg;
       all_pkts.delete();
       next_id = 0;
       released_pkts = 0;
+      old_flits = 0;
       released_flits = 0;
       disc_wait.delete();
       rogue_credits.delete();
@@ -352,6 +362,7 @@ package okr_ibuf_model_pkg;
         exp_row[q].delete();
         exp_row_vc[q].delete();
         exp_row_sess[q].delete();
+        exp_row_pkt[q].delete();
       end
       for (int c = 0; c < MaxCols; c++) begin
         for (int v = 0; v < NumVcs; v++) begin
@@ -573,11 +584,15 @@ package okr_ibuf_model_pkg;
       if (owed_known && read_frees.size() == 0 && walk_frees.size() == 0) begin
         avail = view_free(vc);
         if (!rogue && !avail)
-          error($sformatf("the rx's counts leave no slot for a flit sent with credit on VC %0d", vc));
+          error($sformatf("the rx's counts leave no slot for a flit sent with credit on VC %0d", vc
+                ));
       end else begin
         avail = 1'b1;
         if (rogue)
-          error($sformatf("testbench: flit on VC %0d sent without credit while the rx's counts are unsettled", vc));
+          error($sformatf(
+                "testbench: flit on VC %0d sent without credit while the rx's counts are unsettled",
+                vc
+                ));
       end
       if (!rogue) avail = 1'b1;
 
@@ -767,8 +782,9 @@ package okr_ibuf_model_pkg;
               TimeW'(pkt.hdr_cycle)
               ));
       end
-      pkt.decided  = 1'b1;
-      pkt.released = 1'b1;
+      pkt.decided   = 1'b1;
+      pkt.released  = 1'b1;
+      pkt.rel_cycle = cyc;
       drop_pending(pkt);
       exp_rx_pkt++;
       released_pkts++;
@@ -789,6 +805,7 @@ package okr_ibuf_model_pkg;
         exp_row[queue_index].push_back(flit);
         exp_row_vc[queue_index].push_back(vc);
         exp_row_sess[queue_index].push_back(pkt.sess);
+        exp_row_pkt[queue_index].push_back(pkt);
       end
     endfunction
 
@@ -815,7 +832,7 @@ package okr_ibuf_model_pkg;
           pkt.decided = 1'b1;
           drop_pending(pkt);
           for (int i = 0; i < pkt.flits.size(); i++)
-            walk_out.push_back(slot_out_t'{vc: pkt.vc, sess: pkt.sess});
+          walk_out.push_back(slot_out_t'{vc: pkt.vc, sess: pkt.sess});
           disc_wait.delete(keep);
         end else if (cyc - obs.cyc > DiscardSlack) begin
           error($sformatf("discard on VC %0d (open %0d) matches no bad packet", obs.vc, obs.open));
@@ -859,11 +876,29 @@ package okr_ibuf_model_pkg;
     endfunction
 
     // ROW BUS
+    // A packet is old once the top two bits of the current time are three ahead of those of its
+    // stamp at some time between its release and the cycle given, or when it is released
+    // already 512 cycles old.
+    function bit old_between(pkt_c pkt, int release_age, longint from_cycle, longint to_cycle);
+      longint mark;
+      if (pkt.rel_cycle - pkt.hdr_cycle >= release_age) return 1'b1;
+      mark = (pkt.hdr_cycle >> 8) + 3;
+      for (longint k = from_cycle >> 8; k <= (to_cycle >> 8); k++) begin
+        if (((k - mark) & 3) == 0 && k >= mark) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     function void check_row(int_flit_t row);
       int        queue_index;
       int        col;
       int        vc;
       int_flit_t exp;
+      pkt_c      pkt;
+      bit        old_sure;
+      bit        old_maybe;
+      bit        stamped_old;
+      int        offset;
       col = int'(row.side.out_col);
       vc  = int'(row.side.out_vc);
       if (col >= int'(num_cols)) begin
@@ -877,7 +912,37 @@ package okr_ibuf_model_pkg;
         return;
       end
       exp = exp_row[queue_index].pop_front();
-      read_out.push_back(slot_out_t'{vc: exp_row_vc[queue_index][0], sess: exp_row_sess[queue_index].pop_front()});
+      pkt = exp_row_pkt[queue_index].pop_front();
+
+      // Stamp of an old packet
+      old_sure = old_between(pkt, OldAge + OldSlack, pkt.rel_cycle + OldSlack, cyc - OldSlack);
+      old_maybe = old_between(pkt, OldAge - OldSlack, pkt.rel_cycle - OldSlack, cyc + OldSlack);
+      stamped_old = 1'b0;
+      for (offset = OldAge; offset <= OldAge + OldSlack; offset++) begin
+        if (row.side.arrival == TimeW'(cyc - offset)) stamped_old = 1'b1;
+      end
+      if (old_sure && !stamped_old)
+        error($sformatf(
+              "row flit of packet %0d, %0d cycles after its header, has stamp %0d, expected one 512 to %0d cycles before %0d",
+              pkt.id,
+              cyc - pkt.hdr_cycle,
+              row.side.arrival,
+              OldAge + OldSlack,
+              TimeW'(cyc)
+              ));
+      if (stamped_old && row.side.arrival != exp.side.arrival) begin
+        if (!old_maybe)
+          error($sformatf(
+                "row flit of packet %0d has an old stamp %0d after only %0d cycles",
+                pkt.id,
+                row.side.arrival,
+                cyc - pkt.hdr_cycle
+                ));
+        old_flits++;
+        exp.side.arrival = row.side.arrival;
+      end
+      read_out.push_back(slot_out_t
+'{vc: exp_row_vc[queue_index][0], sess: exp_row_sess[queue_index].pop_front()});
       read_flits[exp_row_vc[queue_index].pop_front()]++;
       if (row !== exp) begin
         error($sformatf(
@@ -937,8 +1002,8 @@ package okr_ibuf_model_pkg;
           outs.delete(found);
           frees.delete(keep);
         end else if (cyc - frees[keep].cyc > FreeSlack) begin
-          error($sformatf("%s free on VC %0d matches no flit that left the buffer", what,
-                          frees[keep].vc));
+          error($sformatf(
+                "%s free on VC %0d matches no flit that left the buffer", what, frees[keep].vc));
           frees.delete(keep);
         end else begin
           keep++;
@@ -1032,18 +1097,26 @@ package okr_ibuf_model_pkg;
         if (used[s.free_read.vc] == 0)
           error($sformatf("free on VC %0d with no slot", s.free_read.vc));
         else used[s.free_read.vc]--;
-        read_frees.push_back(free_obs_t'{vc: int'(s.free_read.vc), cyc: cyc,
-                                         residue: s.free_residue[0],
-                                         sess: session ? sessions : -1});
+        read_frees.push_back(free_obs_t
+'{
+                                 vc: int'(s.free_read.vc),
+                                 cyc: cyc,
+                                 residue: s.free_residue[0],
+                                 sess: session ? sessions : -1
+                             });
       end
       if (s.free_walk.valid) begin
         frees_walk[s.free_walk.vc]++;
         if (used[s.free_walk.vc] == 0)
           error($sformatf("free on VC %0d with no slot", s.free_walk.vc));
         else used[s.free_walk.vc]--;
-        walk_frees.push_back(free_obs_t'{vc: int'(s.free_walk.vc), cyc: cyc,
-                                         residue: s.free_residue[1],
-                                         sess: session ? sessions : -1});
+        walk_frees.push_back(free_obs_t
+'{
+                                 vc: int'(s.free_walk.vc),
+                                 cyc: cyc,
+                                 residue: s.free_residue[1],
+                                 sess: session ? sessions : -1
+                             });
       end
       if (s.free_read.valid && s.free_walk.valid) hit_two_frees++;
       if ((s.free_read.valid || s.free_walk.valid) && s.wr.valid) hit_free_alloc++;
@@ -1246,8 +1319,12 @@ package okr_ibuf_model_pkg;
             if (cred_ret[v] < cred_exp[v])
               return $sformatf("VC %0d credited %0d of %0d", v, cred_ret[v], cred_exp[v]);
           end
-          return $sformatf("owed credits not all paid (%0d payable of %0d owed, residue %0d)",
-                           payable, Slots, residue_left());
+          return $sformatf(
+              "owed credits not all paid (%0d payable of %0d owed, residue %0d)",
+              payable,
+              Slots,
+              residue_left()
+          );
         end
         if (last.residue_count != residue_left())
           return $sformatf("residue count %0d, model %0d", last.residue_count, residue_left());

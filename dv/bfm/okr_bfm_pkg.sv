@@ -169,6 +169,15 @@ package okr_bfm_pkg;
       end
     endfunction
 
+    // A packet without its tail is near its open-packet timeout, where a link-down would race it
+    function bit open_near_timeout(longint unsigned cycle);
+      for (int v = 0; v < NumVcs; v++) begin
+        if (tail_missing[v] != null && cycle + 10 > tail_cycle[v] + 200 && cycle <= tail_cycle[v] + 300)
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     // Packets cut by the link-down are lost. Packets not begun go back to the head of their
     // queue for the next session.
     function void take_down(longint unsigned cycle);
@@ -183,13 +192,15 @@ package okr_bfm_pkg;
           active[v] = null;
         end
 
-        // A packet that lost its tail is open until the next header on its VC
+        // A packet that lost its tail is open until the next header on its VC, or until the
+        // open-packet timeout (256 cycles) counts it as truncation. Near the timeout the
+        // outcome depends on pipeline delays, so the testbench must not go down there.
         if (tail_missing[v] != null) begin
-          if (cycle > tail_cycle[v] + 200) begin
+          if (cycle > tail_cycle[v] + 200 && cycle <= tail_cycle[v] + 300) begin
             dv_error($sformatf("rx %0d vc %0d: testbench took the link down too close to the open-packet timeout",
                                port, v));
           end
-          sb.rx_cut(tail_missing[v], tail_missing[v].nflits);
+          if (cycle <= tail_cycle[v] + 300) sb.rx_cut(tail_missing[v], tail_missing[v].nflits);
           tail_missing[v] = null;
         end
       end

@@ -2859,7 +2859,7 @@ module tb_router #(
               if (rx_agents[victim].active[v] != null && rx_agents[victim].position[v] != 0)
                 midway = 1'b1;
             end
-            if (midway || cycle >= link_cycle) begin
+            if ((midway || cycle >= link_cycle) && !rx_agents[victim].open_near_timeout(cycle)) begin
               rx_agents[victim].want_up = 1'b0;
               $display("tb_router: cycle %0d link down at port %0d", cycle, victim);
               class_count[7]++;

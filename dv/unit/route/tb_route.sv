@@ -152,6 +152,7 @@ module tb_route #(
   longint                                 reads_checked = 0;
   longint                                 lookups_checked = 0;
   longint                                 busy_expected_cycles = 0;
+  bit                                     shadow_in_flight = 1'b0;
   int                                     outcome_count            [NumCauses];
   int                                     level_count              [        4];
   longint                                 commit_cyc = -100;
@@ -260,6 +261,7 @@ module tb_route #(
       if (cyc > 1 && (rsp.valid || tbl_rd_valid || err.valid || events != '0 || busy))
         fail("route unit output active during reset");
       reset_monitor();
+      shadow_in_flight = 1'b0;
     end else begin
       // Result
       if (pending.size() != 0 && pending[0].start + Latency == cyc) begin
@@ -375,17 +377,22 @@ module tb_route #(
       if (corr_log.size() != 0 && corr_log[0].start + EventWindow < cyc)
         fail($sformatf("no corrected-error record for the lookup of cycle %0d", corr_log[0].start));
 
-      // Busy while a lookup reads the bank that is now the shadow
-      expect_busy = 1'b0;
+      // Busy one cycle after a lookup in flight reads the bank that is then the shadow
+      expect_busy = shadow_in_flight;
+      shadow_in_flight = 1'b0;
       foreach (flights[i]) begin
         if (flights[i].start >= cyc - 4 && flights[i].start <= cyc - 1 &&
             flights[i].bank != gcfg.table_bank)
-          expect_busy = 1'b1;
+          shadow_in_flight = 1'b1;
       end
       if (expect_busy) busy_expected_cycles++;
       if (busy !== expect_busy)
         fail($sformatf(
-             "busy_o %0b, expected %0b (table_bank %0b)", busy, expect_busy, gcfg.table_bank));
+             "busy_o %0b, expected %0b (table_bank %0b the cycle before)",
+             busy,
+             expect_busy,
+             prev_gcfg.table_bank
+             ));
 
       // Testbench rule: the route configuration and congestion stay still under a lookup
       if (in_flight() && (route_view(

@@ -1345,6 +1345,33 @@ module tb_ibuf #(
     final_checks("advertise");
   endtask
 
+  // FREES AT SESSION START
+  // The link comes up while a backlog drains one slot per cycle, swept so that a free meets the
+  // cycle the session starts. Such a slot is free at the start, and every owed credit is paid
+  // once the backlog is gone.
+  task automatic test_start_free();
+    start_test(default_cfg());
+    set_route(20'h00400, 1'b1, 0, 0, 0, CauseNone);
+    for (int d = 0; d < 12; d++) begin
+      row_block[0] = 1'b1;
+      fill_held(legal_vc(d % 3), 30);
+      wait_quiet(2000, "start_free fill", 2'b01);
+      link_drv = 1'b0;
+      wait_cycles(3);
+      wait_until_ready(ReadyBound + 4);
+      row_block[0] = 1'b0;
+      wait_cycles(d);
+      link_drv = 1'b1;
+      while (!model.session) @(posedge clk);
+      wait_quiet(2000, "start_free");
+      check_upstream("start_free");
+      metrics.push_back($sformatf("METRIC start_free offset=%0d residue=%0d", d, model.residue_start
+                        ));
+    end
+    expect_only();
+    final_checks("start_free");
+  endtask
+
   // HEADER FAULTS BY VC STATE
   // Header faults on a VC that discards the rest of a poisoned packet, on a VC with an open
   // packet (which they truncate), and a bad VC by mask on an open and on a discarding VC.
@@ -2144,6 +2171,7 @@ module tb_ibuf #(
       "latency":          test_latency();
       "reset_mid":        test_reset_mid();
       "advertise":        test_advertise();
+      "start_free":       test_start_free();
       "discard_faults":   test_discard_faults();
       "overrun_open":     test_overrun_open();
       "random":           test_random(1'b0);

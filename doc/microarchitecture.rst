@@ -164,9 +164,8 @@ When a session starts, the buffer copies its ownership bitmap, as it stands
 after that cycle's frees, into a residue bitmap, and loads a residue count
 with the slots it holds. Every free reports whether its slot was residue and
 clears the slot's residue bit, so a residue slot that is freed and written
-again belongs to the new session. A free in the start cycle itself is
-reported as residue, because the new session already counts that slot as
-free.
+again belongs to the new session. The checker owes nothing for a free in the
+start cycle itself, because the new session already counts that slot as free.
 
 The leak check counts idle cycles, in which nothing is written, read,
 released, discarded or walked and no released packet waits in a queue. A
@@ -188,6 +187,16 @@ moves to another queue only while the current one has no row credit. Because
 the queues are per output column and output VC, a packet blocked toward one
 column never holds up a packet of the same VC toward another column.
 
+A released packet can wait here longer than the 1,024 cycles its arrival
+stamp takes to wrap. The buffer keeps the top two stamp bits of each released
+header and marks the packet old once they are three behind those of the
+current time, as the row buffer does. A packet released already 512 cycles
+old is marked at its release. An old packet leaves on the row bus with a
+stamp 512 cycles before the current time, so the switch ranks it with the
+oldest. The stamp of a packet whose tail arrives more than 1,023 cycles after
+its header has wrapped before release, so such a packet can still rank as
+young.
+
 Route unit
 ----------
 
@@ -197,7 +206,9 @@ APB writes go to every copy. Each table has two banks. Lookups read only the
 active bank, and APB reads and writes reach only the shadow bank, so each
 bank is a single-port RAM. A lookup samples the bank select once, in its
 first stage. After a commit the CSR block holds table accesses for 16 cycles,
-longer than any lookup. A commit does not copy the tables, so software
+longer than any lookup. The unit's busy flag, which only assertions read, is
+registered: in each cycle it shows whether, in the cycle before, a lookup in
+flight had sampled the bank that was then the shadow. A commit does not copy the tables, so software
 rewrites the new shadow bank.
 
 Entries carry six SECDED check bits. A single-bit error is corrected, counted
@@ -290,12 +301,19 @@ to the next packet in the cycle the tail is granted, and a header may follow
 its own row buffer's tail with no gap.
 
 Allocation is separable and input first. Each row buffer picks one eligible
-VC by age (the wrapped difference between now and the header's arrival time),
-with lock ownership breaking ties and round robin after that. Each column
-channel then picks one row buffer by age and round robin. Credits and locks
-are updated at grant. Ranking by age before the lock keeps a VC that streams
-back-to-back packets, and so always holds a lock, from starving the other VCs
-of its row buffer.
+VC by age, with lock ownership breaking ties and round robin after that. Each
+column channel then picks one row buffer by age and round robin. Credits and
+locks are updated at grant. Ranking by age before the lock keeps a VC that
+streams back-to-back packets, and so always holds a lock, from starving the
+other VCs of its row buffer.
+
+The age of a flit is the time since its header's arrival stamp, saturated at
+511 cycles. The stamp has 10 bits, and a flit can wait in the row buffer
+longer than the 1,024 cycles it takes to wrap, for example at an output that
+all inputs converge on. So the row buffer marks an entry old when the top two
+bits of its stamp are three behind those of the current time, which happens
+while its age is between 512 and 1,023, and an old entry keeps the saturated
+age. An entry that arrives already 512 cycles old is marked at its write.
 
 Column buffers and output port
 ------------------------------

@@ -287,4 +287,11 @@ module okr_out_vc_alloc #(
   `OKR_ASSERT(by_reset_disc_a, head_q.valid && head_q.by_reset |-> head_q.disc)
   `OKR_ASSERT(reserve_in_avail_a, active_i |-> reserve_i <= avail_i)
 
+  // No interleaving within the VC
+  `OKR_ASSERT(read_in_packet_a,
+              (link_grant_i || disc_grant_i) && !last_o |=> head_q.valid && row_o == $past(row_o)
+              && left_o == $past(left_o) - 1'b1)
+  `OKR_ASSERT(first_once_a, link_grant_i && !last_o |=> !first_o)
+  `OKR_ASSERT(claim_room_a, (|claim_o) |-> !next_q.valid)
+
 endmodule

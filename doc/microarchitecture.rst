@@ -431,7 +431,7 @@ starve it.
    * - Drain pick, per draining VC with a packet start at a column-buffer
        head
      - ``NumVcs`` cycles
-     - ``okr_col_buf`` ``drain_bound_a``
+     - ``okr_col_buf`` ``drain_bound_a``, and ``make formal`` at radix 4
    * - Discard read, per VC of one column buffer
      - 2 * ``NumVcs`` cycles
      - ``okr_output`` ``disc_bound_a``

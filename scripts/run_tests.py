@@ -207,8 +207,14 @@ def main():
                      key=lambda c: (CONFIGS[c][0] != "tb_router", -CONFIGS[c][3], c))
     pool = JobPool(args.jobs, args.jobserver)
     lines = []
-    timing = []
     failures = 0
+
+    # Timing lines are written as they come, so that a long run can be read before it ends.
+    timing_file = open(os.path.join(args.out, "timing.txt"), "w")
+
+    def timing_line(text):
+        timing_file.write(text + "\n")
+        timing_file.flush()
 
     def report(tag, xfail, ok, reason, metrics, log_path, seconds):
         nonlocal failures
@@ -222,7 +228,7 @@ def main():
         line = f"{status} {tag}" + ("" if ok else f": {reason} ({log_path})")
         print(line, flush=True)
         lines.append(line)
-        timing.append(f"run   {tag:40} {seconds:7.1f} s wall")
+        timing_line(f"run   {tag:40} {seconds:7.1f} s wall")
         for metric in metrics:
             lines.append(f"{metric} [{tag}]")
             print(f"  {metric}", flush=True)
@@ -258,8 +264,8 @@ def main():
         else:
             config, ok, verilate, cpu, seconds = result
             print(f"BUILD {'ok    ' if ok else 'FAILED'} {config}", flush=True)
-            timing.append(f"build {config:12} {seconds:7.1f} s wall {cpu:7.1f} s cpu "
-                          f"(verilator {verilate:.1f} s cpu)")
+            timing_line(f"build {config:12} {seconds:7.1f} s wall {cpu:7.1f} s cpu "
+                        f"(verilator {verilate:.1f} s cpu)")
             selected = [t for t in tests if t["config"] == config]
             if not ok:
                 for test in selected:
@@ -271,12 +277,11 @@ def main():
             for test in selected:
                 spawn("run", run, test, args.out, args.timeout, pool)
             pending += len(selected)
-    timing.append(f"total {time.monotonic() - start:.1f} s wall with {args.jobs} jobs")
+    timing_line(f"total {time.monotonic() - start:.1f} s wall with {args.jobs} jobs")
+    timing_file.close()
 
     with open(os.path.join(args.out, "summary.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    with open(os.path.join(args.out, "timing.txt"), "w") as handle:
-        handle.write("\n".join(timing) + "\n")
     print(f"{len(tests)} tests, {failures} unexpected failures")
     return 1 if failures else 0
 

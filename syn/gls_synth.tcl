@@ -21,6 +21,12 @@ read_slang -D SYNTHESIS -D OKR_ASAP7_MACROS --keep-hierarchy --compat=vcs --igno
 # of the flow's timing-driven one, which takes hours on the router.
 synth -top okr_router -noabc
 dfflibmap -liberty $seq_lib {*}$dont_use
+
+# Synth leaves some bits as undefined constants, among them record fields that are assigned
+# only in the reset branch, and Verilator would randomize them. Tie them to 0, as the flow's
+# own synthesis does.
+setundef -zero
+
 set abc_libs {}
 foreach lib $cell_libs {
   lappend abc_libs -liberty $lib

@@ -1,16 +1,19 @@
 [tasks]
 conservation
+residue
 pool
 
 [options]
 mode prove
 depth 8
+residue: depth 3
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 conservation: read_slang -D OKR_NO_ASSERT okr_pkg.sv okr_rr_arb.sv okr_rx_acct.sv okr_rx_credit.sv rx_credit_fv.sv --top okr_rx_credit_fv
+residue: read_slang -D OKR_NO_ASSERT -D FV_RESIDUE okr_pkg.sv okr_rr_arb.sv okr_rx_acct.sv okr_rx_credit.sv rx_credit_fv.sv --top okr_rx_credit_fv
 pool: read_slang -D OKR_NO_ASSERT -D FV_POOL okr_pkg.sv okr_rr_arb.sv okr_rx_acct.sv okr_rx_credit.sv rx_credit_fv.sv --top okr_rx_credit_fv
 prep -top okr_rx_credit_fv
 async2sync

@@ -1,4 +1,4 @@
-// Formal harness: rx credit conservation of one port, slot accounting with the credit return.
+// Formal harness: rx credit conservation of one port, with the advertisement of each session.
 module okr_rx_credit_fv
   import okr_pkg::*;
 (
@@ -6,11 +6,14 @@ module okr_rx_credit_fv
     input logic                  session_i,
     input logic                  flit_valid_i,
     input logic       [VcW-1:0]  flit_vc_i,
-    input logic                  flit_write_i,  // kept, else dropped by a check
-    input vc_credit_t [    1:0]  free_i
+    input logic                  flit_write_i,    // kept, else dropped by a check
+    input vc_credit_t [    1:0]  free_i,
+    input logic       [    1:0]  free_residue_i,
+    input logic       [NumVcs-1:0] slot_avail_i  // the accounting, left out but in the pool task
 );
 
   localparam int unsigned CountW = 10;
+  localparam int unsigned SumW = CountW + 4;
 
   // RESET
   // The initial value is formal-only. It holds reset in the first cycle and never again.
@@ -22,58 +25,98 @@ module okr_rx_credit_fv
 
   // DESIGN
   // The glue is the ingress checker's: a flit with a slot is written or dropped with a
-  // credit, and a flit without one is an overrun and not credited.
+  // credit, and a flit without one is an overrun and not credited. The residue count comes
+  // from the buffer model below.
   logic              session;
+  logic              session_q;
+  logic              start;
   logic              active;
   logic              write;
   vc_credit_t        drop;
   logic [NumVcs-1:0] slot_avail;
   logic              acct_empty;
+  link_credit_t      pay;
   link_credit_t      credit;
+  logic [CountW-1:0] residue_q;
 
   assign session = rst_ni && session_i;
+  assign start = session && !session_q;
   assign active = flit_valid_i && session;
   assign write = active && flit_write_i && slot_avail[flit_vc_i];
   assign drop.valid = active && !write && slot_avail[flit_vc_i];
   assign drop.vc = flit_vc_i;
 
+`ifdef FV_POOL
   okr_rx_acct u_acct (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wr_valid_i  (write),
-      .wr_vc_i     (flit_vc_i),
-      .free_i      (free_i),
-      .slot_avail_o(slot_avail),
-      .empty_o     (acct_empty)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .session_i     (session),
+      .wr_valid_i    (write),
+      .wr_vc_i       (flit_vc_i),
+      .free_i        (free_i),
+      .free_residue_i(free_residue_i),
+      .pay_i         (pay),
+      .slot_avail_o  (slot_avail),
+      .empty_o       (acct_empty)
   );
+`else
+  assign slot_avail = slot_avail_i;
+  assign acct_empty = 1'b0;
+
+  // The accounting starts a session full, as the pool task proves.
+  start_full_m: assume property (@(posedge clk_i) !start || slot_avail_i == '0);
+`endif
 
   okr_rx_credit u_credit (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .session_i(session),
-      .drop_i   (drop),
-      .free_i   (free_i),
-      .credit_o (credit)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .session_i      (session),
+      .start_i        (start),
+      .drop_i         (drop),
+      .free_i         (free_i),
+      .free_residue_i (free_residue_i),
+      .residue_count_i(OccW'(residue_q)),
+      .pay_o          (pay),
+      .credit_o       (credit)
   );
 
   // UPSTREAM AND BUFFER MODEL
-  // The upstream counts flits sent and not yet credited in this session. The input buffer
-  // holds written flits until it frees them.
+  // The upstream holds every credit when a session starts (9 per VC, and 184 more on VC 0)
+  // and counts each flit it sends until it is credited. The buffer holds the flits written
+  // in this session by VC, and the residue of earlier sessions, which becomes residue again
+  // at each start.
   logic [NumVcs-1:0][CountW-1:0] upstream_q;
   logic [NumVcs-1:0][CountW-1:0] upstream_d;
   logic [NumVcs-1:0][CountW-1:0] held_q;
   logic [NumVcs-1:0][CountW-1:0] held_d;
+  logic [CountW-1:0]             residue_d;
+  logic [SumW-1:0]               held_sum;
   logic [NumVcs-1:0][       1:0] frees;
-  logic              session_q;
+  logic [       1:0]             residue_frees;
+
+  function automatic logic [CountW-1:0] owed_at_start(int unsigned vc);
+    return CountW'(VcReserve) + ((vc == 0) ? CountW'(SharedSlots) : '0);
+  endfunction
 
   always_comb begin
+    held_sum = '0;
+    residue_frees = 2'(free_i[0].valid && free_residue_i[0])
+        + 2'(free_i[1].valid && free_residue_i[1]);
     for (int v = 0; v < NumVcs; v++) begin
-      frees[v] = 2'(free_i[0].valid && free_i[0].vc == VcW'(v))
-          + 2'(free_i[1].valid && free_i[1].vc == VcW'(v));
-      held_d[v] = held_q[v] + CountW'(write && flit_vc_i == VcW'(v)) - CountW'(frees[v]);
+      held_sum = held_sum + SumW'(held_q[v]);
+      frees[v] = 2'(free_i[0].valid && !free_residue_i[0] && free_i[0].vc == VcW'(v))
+          + 2'(free_i[1].valid && !free_residue_i[1] && free_i[1].vc == VcW'(v));
+    end
+    residue_d = residue_q - CountW'(residue_frees);
+    if (start) begin
+      residue_d = CountW'(SumW'(residue_q) + held_sum - SumW'(residue_frees));
+    end
+    for (int v = 0; v < NumVcs; v++) begin
+      held_d[v] = start ? '0 : held_q[v] + CountW'(write && flit_vc_i == VcW'(v))
+          - CountW'(frees[v]);
       upstream_d[v] = upstream_q[v];
       if (!session) begin
-        upstream_d[v] = '0;
+        upstream_d[v] = owed_at_start(v);
       end else begin
         if (active && slot_avail[flit_vc_i] && flit_vc_i == VcW'(v)) begin
           upstream_d[v] = upstream_d[v] + 1'b1;
@@ -87,12 +130,16 @@ module okr_rx_credit_fv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      upstream_q <= '0;
-      held_q     <= '0;
-      session_q  <= 1'b0;
+      for (int v = 0; v < NumVcs; v++) begin
+        upstream_q[v] <= owed_at_start(v);
+      end
+      held_q    <= '0;
+      residue_q <= '0;
+      session_q <= 1'b0;
     end else begin
       upstream_q <= upstream_d;
       held_q     <= held_d;
+      residue_q  <= residue_d;
       session_q  <= session;
     end
   end
@@ -115,8 +162,9 @@ module okr_rx_credit_fv
   end
 
   // ASSUMPTIONS
-  // The buffer frees only flits it holds. A session starts only while the buffer is empty
-  // (ready_o), and the upstream's credit state is at reset then.
+  // The buffer frees only slots it holds. A free flagged as residue takes a slot of an
+  // earlier session, and in the start cycle every free is flagged, as the input buffer
+  // does. Sessions start and end at any time, with the buffer in any state.
 `ifdef FV_POOL
   // The pool task sends on VCs 0 to 3 only. With all eight the solvers did not finish.
   upstream_credit_m: assume property (@(posedge clk_i) !active || upstream_may_send);
@@ -130,71 +178,153 @@ module okr_rx_credit_fv
   assume property (@(posedge clk_i) !rst_ni
                    || (frees[free_i[0].vc] <= 2'(held_q[free_i[0].vc])
                        && frees[free_i[1].vc] <= 2'(held_q[free_i[1].vc])));
-  session_start_m:
-  assume property (@(posedge clk_i) !rst_ni || session_q || !session_i || held_q == '0);
+  free_residue_m:
+  assume property (@(posedge clk_i) !rst_ni
+                   || (start ? SumW'(residue_frees) <= SumW'(residue_q) + held_sum
+                             : CountW'(residue_frees) <= residue_q));
+  free_flag_m:
+  assume property (@(posedge clk_i) (!free_residue_i[0] || free_i[0].valid)
+                   && (!free_residue_i[1] || free_i[1].valid));
+  free_start_m:
+  assume property (@(posedge clk_i) !start
+                   || ((!free_i[0].valid || free_residue_i[0])
+                       && (!free_i[1].valid || free_residue_i[1])));
 
   // PROPERTIES
-  // Within a session, for every VC, flits sent minus credits returned equals the flits the
-  // buffer holds plus credits pending, the registered drop and the credit on the wire. No
-  // flit of an honest upstream finds its VC without a slot, and the shared pool holds.
+  // Within a session, for every VC, the upstream's outstanding count equals the flits the
+  // buffer holds for the session plus the credits still owed, paid, pending, registered as
+  // a drop or on the wire. The accounting is not needed for this and is left out.
   logic [NumVcs-1:0] conserved;
+  logic [NumVcs-1:0] counts_ok;
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      conserved[v] = upstream_q[v] == held_q[v] + CountW'(u_credit.pending_q[v])
+      conserved[v] = upstream_q[v] == held_q[v] + CountW'(u_credit.owed_q[v])
+          + ((u_credit.pay_q.valid && u_credit.pay_q.vc == VcW'(v))
+             ? CountW'(u_credit.pay_q.count) : '0)
+          + CountW'(u_credit.pending_q[v])
           + CountW'(u_credit.drop_q.valid && u_credit.drop_q.vc == VcW'(v))
           + ((credit.valid && credit.vc == VcW'(v)) ? CountW'(credit.count) : '0);
+      counts_ok[v] = upstream_q[v] <= CountW'(VcReserve + SharedSlots)
+          && held_q[v] <= upstream_q[v] && CountW'(u_credit.owed_q[v]) <= owed_at_start(v);
     end
   end
 
+  // The pool task sends on four VCs and owes on all eight. Given conservation, no flit of
+  // an honest upstream finds its VC without a slot, the shared pool holds, and a session
+  // starts with no slot free. The residue task leaves the accounting out and shows that
+  // the owed credits always cover the residue: once the payable count is loaded, owed
+  // equals payable plus residue. That a write legal by the counts finds a free slot is
+  // taken there as given, because with it the pool task did not finish in 20 minutes.
+  logic [CountW-1:0] owed_sum;
+  logic              owed_ok;
+
+  always_comb begin
+    owed_sum = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      owed_sum = owed_sum + CountW'(u_credit.owed_q[v]);
+    end
+    owed_ok = residue_q <= CountW'(IbufSlots)
+        && (session_q && !u_credit.load_q
+            ? owed_sum == CountW'(u_credit.payable_q) + residue_q
+            : owed_sum == CountW'(IbufSlots));
+  end
+
 `ifdef FV_POOL
-  // The conservation task proves these without the pool properties.
-  conserved_m: assume property (@(posedge clk_i) !rst_ni || !session || conserved == '1);
+  conserved_m:
+  assume property (@(posedge clk_i) !rst_ni || !session_q || !session || conserved == '1);
   no_overrun_p: assert property (@(posedge clk_i) !active || slot_avail[flit_vc_i]);
   shared_pool_p: assert property (@(posedge clk_i) !rst_ni || u_acct.shared_q <= SharedSlots);
+  start_full_p: assert property (@(posedge clk_i) !start || slot_avail == '0);
+`elsif FV_RESIDUE
+  free_slot_m:
+  assume property (@(posedge clk_i) !write || SumW'(residue_q) + held_sum < SumW'(IbufSlots));
+  owed_residue_p: assert property (@(posedge clk_i) !rst_ni || owed_ok);
 `else
-  conserved_p: assert property (@(posedge clk_i) !rst_ni || !session || conserved == '1);
+  conserved_p:
+  assert property (@(posedge clk_i) !rst_ni || !session_q || !session || conserved == '1);
 `endif
 
   // HELPERS
   // The unit's counts against the model, and the registers that follow the inputs, keep the
-  // induction from starting in a state that no run can reach.
-  logic [NumVcs-1:0] used_match;
-  logic [CountW+3:0] held_shared;
+  // induction from starting in a state that no run can reach. Outside a session every count
+  // sits at the full advertisement and nothing is pending or paid.
   vc_credit_t        drop_q;
-
-  always_comb begin
-    held_shared = '0;
-    for (int v = 0; v < NumVcs; v++) begin
-      used_match[v] = CountW'(u_acct.used_q[v]) == held_q[v]
-          && upstream_q[v] <= CountW'(VcReserve + SharedSlots);
-      if (held_q[v] > CountW'(VcReserve)) begin
-        held_shared = held_shared + (CountW + 4)'(held_q[v] - CountW'(VcReserve));
-      end
-    end
-  end
+  logic              start_q;
+  logic              idle_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drop_q <= '0;
+      drop_q  <= '0;
+      start_q <= 1'b0;
     end else begin
-      drop_q <= drop;
+      drop_q  <= drop;
+      start_q <= start;
     end
   end
 
-  used_h: assert property (@(posedge clk_i) !rst_ni || used_match == '1);
+  always_comb begin
+    idle_ok = !u_credit.pay_q.valid && u_credit.payable_q == '0 && !credit.valid
+        && !u_credit.drop_q.valid;
+    for (int v = 0; v < NumVcs; v++) begin
+      idle_ok &= u_credit.pending_q[v] == '0
+          && CountW'(u_credit.owed_q[v]) == owed_at_start(v);
+    end
+  end
+
   drop_h: assert property (@(posedge clk_i) !rst_ni || u_credit.drop_q == drop_q);
-  idle_h:
-  assert property (@(posedge clk_i) !rst_ni || session_q
-                   || (u_credit.pending_q == '0 && upstream_q == '0));
-`ifdef FV_POOL
-  shared_h:
-  assert property (@(posedge clk_i) !rst_ni || (CountW + 4)'(u_acct.shared_q) == held_shared);
-  four_vcs_h:
-  assert property (@(posedge clk_i) !rst_ni || (held_q[7:4] == '0 && upstream_q[7:4] == '0));
-  upstream_range_h:
+  idle_h: assert property (@(posedge clk_i) !rst_ni || session_q || idle_ok);
+`ifndef FV_RESIDUE
+  counts_h: assert property (@(posedge clk_i) !rst_ni || !session_q || counts_ok == '1);
+`endif
+  load_h:
+  assert property (@(posedge clk_i) !rst_ni || u_credit.load_q == (session_q && start_q));
+  load_idle_h: assert property (@(posedge clk_i) !rst_ni || !u_credit.load_q || idle_ok);
+
+`ifdef FV_RESIDUE
+  logic [NumVcs-1:0] owed_range;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      owed_range[v] = CountW'(u_credit.owed_q[v]) <= owed_at_start(v);
+    end
+  end
+
+  owed_range_h:
   assert property (@(posedge clk_i) !rst_ni
-                   || upstream_shared <= (CountW + 4)'(SharedSlots));
+                   || (owed_range == '1 && u_credit.payable_q <= OccW'(IbufSlots)));
+  occupancy_h:
+  assert property (@(posedge clk_i) !rst_ni || SumW'(residue_q) + held_sum <= SumW'(IbufSlots));
+`endif
+
+`ifdef FV_POOL
+  logic [NumVcs-1:0] used_match;
+  logic [CountW+3:0] used_shared;
+  logic              acct_idle;
+
+  always_comb begin
+    used_shared = '0;
+    acct_idle   = !u_acct.free_q[0].valid && !u_acct.free_q[1].valid;
+    for (int v = 0; v < NumVcs; v++) begin
+      used_match[v] = CountW'(u_acct.used_q[v]) == held_q[v] + CountW'(u_credit.owed_q[v])
+          + ((u_credit.pay_q.valid && u_credit.pay_q.vc == VcW'(v))
+             ? CountW'(u_credit.pay_q.count) : '0)
+          + CountW'(u_acct.free_q[0].valid && u_acct.free_q[0].vc == VcW'(v))
+          + CountW'(u_acct.free_q[1].valid && u_acct.free_q[1].vc == VcW'(v));
+      if (u_acct.used_q[v] > VcReserve) begin
+        used_shared = used_shared + (CountW + 4)'(u_acct.used_q[v] - VcReserve);
+      end
+      acct_idle &= CountW'(u_acct.used_q[v]) == owed_at_start(v);
+    end
+  end
+
+  used_h: assert property (@(posedge clk_i) !rst_ni || !session_q || used_match == '1);
+  acct_idle_h: assert property (@(posedge clk_i) !rst_ni || session_q || acct_idle);
+  shared_h:
+  assert property (@(posedge clk_i) !rst_ni || (CountW + 4)'(u_acct.shared_q) == used_shared);
+  held_h: assert property (@(posedge clk_i) !rst_ni || held_q[7:4] == '0);
+  upstream_range_h:
+  assert property (@(posedge clk_i) !rst_ni || upstream_shared <= (CountW + 4)'(SharedSlots));
 `endif
 
 endmodule

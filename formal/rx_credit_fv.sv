@@ -51,6 +51,7 @@ module okr_rx_credit_fv
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .session_i     (session),
+      .start_i       (start),
       .wr_valid_i    (write),
       .wr_vc_i       (flit_vc_i),
       .free_i        (free_i),
@@ -93,6 +94,7 @@ module okr_rx_credit_fv
   logic [SumW-1:0]               held_sum;
   logic [NumVcs-1:0][       1:0] frees;
   logic [       1:0]             residue_frees;
+  logic [       1:0]             all_frees;
 
   function automatic logic [CountW-1:0] owed_at_start(int unsigned vc);
     return CountW'(VcReserve) + ((vc == 0) ? CountW'(SharedSlots) : '0);
@@ -102,6 +104,7 @@ module okr_rx_credit_fv
     held_sum = '0;
     residue_frees = 2'(free_i[0].valid && free_residue_i[0])
         + 2'(free_i[1].valid && free_residue_i[1]);
+    all_frees = 2'(free_i[0].valid) + 2'(free_i[1].valid);
     for (int v = 0; v < NumVcs; v++) begin
       held_sum = held_sum + SumW'(held_q[v]);
       frees[v] = 2'(free_i[0].valid && !free_residue_i[0] && free_i[0].vc == VcW'(v))
@@ -109,7 +112,7 @@ module okr_rx_credit_fv
     end
     residue_d = residue_q - CountW'(residue_frees);
     if (start) begin
-      residue_d = CountW'(SumW'(residue_q) + held_sum - SumW'(residue_frees));
+      residue_d = CountW'(SumW'(residue_q) + held_sum - SumW'(all_frees));
     end
     for (int v = 0; v < NumVcs; v++) begin
       held_d[v] = start ? '0 : held_q[v] + CountW'(write && flit_vc_i == VcW'(v))
@@ -163,8 +166,9 @@ module okr_rx_credit_fv
 
   // ASSUMPTIONS
   // The buffer frees only slots it holds. A free flagged as residue takes a slot of an
-  // earlier session, and in the start cycle every free is flagged, as the input buffer
-  // does. Sessions start and end at any time, with the buffer in any state.
+  // earlier session. In the start cycle a free may take any slot held, and the residue is
+  // what is left after it, as the input buffer counts it. Sessions start and end at any
+  // time, with the buffer in any state.
 `ifdef FV_POOL
   // The pool task sends on VCs 0 to 3 only. With all eight the solvers did not finish.
   upstream_credit_m: assume property (@(posedge clk_i) !active || upstream_may_send);
@@ -180,15 +184,11 @@ module okr_rx_credit_fv
                        && frees[free_i[1].vc] <= 2'(held_q[free_i[1].vc])));
   free_residue_m:
   assume property (@(posedge clk_i) !rst_ni
-                   || (start ? SumW'(residue_frees) <= SumW'(residue_q) + held_sum
+                   || (start ? SumW'(all_frees) <= SumW'(residue_q) + held_sum
                              : CountW'(residue_frees) <= residue_q));
   free_flag_m:
   assume property (@(posedge clk_i) (!free_residue_i[0] || free_i[0].valid)
                    && (!free_residue_i[1] || free_i[1].valid));
-  free_start_m:
-  assume property (@(posedge clk_i) !start
-                   || ((!free_i[0].valid || free_residue_i[0])
-                       && (!free_i[1].valid || free_residue_i[1])));
 
   // PROPERTIES
   // Within a session, for every VC, the upstream's outstanding count equals the flits the

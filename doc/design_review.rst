@@ -296,11 +296,13 @@ not yet written.
        outstanding and counts an excess credit on a healthy link.
      - high
      - The residue bitmap is loaded with the ownership after that cycle's
-       frees, and a free in that cycle is reported as residue because the
-       slot already counts as free at session start. A slot's residue bit
+       frees, and the checker counts a free in that cycle as neither a free
+       of the session nor a residue free, because the slot already counts as
+       free at session start. A slot's residue bit
        clears at its free, so that a residue slot allocated again in the
        session is freed as a slot of the session.
-     - none yet
+     - ``make formal`` tasks ``rx_credit:conservation`` and
+       ``rx_credit:residue``, which free slots in the start cycle
    * - R4-2
      - The downstream holds 20 residue slots behind one of its outputs that
        has stalled, with its own ``WDOG_TIMEOUT`` at 0 or above ours. It pays
@@ -315,7 +317,7 @@ not yet written.
      - A credit return pays for the credits taken by the VC's packets first
        and then for what is still owed, and owed credits alone never run the
        timer.
-     - none yet
+     - Switch and output test ``owed_drain``
    * - R4-3
      - ``WDOG_TIMEOUT`` is set to 8. At link-up every VC has credits
        outstanding, and VC 0 sees its first return only after the seven
@@ -352,7 +354,7 @@ not yet written.
      - The pay order is fixed: VC 0's reserve, the reserves of VCs 1 to 7 in
        turn, then VC 0's shared pool, at most 15 credits of one VC at a time.
        A residue above 184 holds back the reserves at the end of that order.
-     - none yet
+     - Input buffer test ``advertise`` (a residue of 200 slots)
    * - R4-6
      - The downstream returns one credit too many on VC 0 while 193 are owed.
        The tx takes it as a payment. It is counted as excess credit only when
@@ -362,4 +364,5 @@ not yet written.
      - None in the design, because an extra credit can only be seen once it
        exceeds what is outstanding. A test must inject excess credits only on
        a VC with nothing outstanding, owed credits included.
-     - none yet
+     - Router tests ``excess_credit`` and ``bad_neighbor``, which inject
+       excess credits only once the traffic has drained

@@ -58,7 +58,7 @@ module okr_tx_credit_fv
   // DESIGN
   logic [NumVcs-1:0][AvailW-1:0] avail;
   logic [NumVcs-1:0][AvailW-1:0] reserve;
-  logic [NumVcs-1:0]             outstanding;
+  logic [NumVcs-1:0]             taken;
   logic [NumVcs-1:0]             returned;
   logic [  OccW-1:0]             credits_used;
   logic                          excess;
@@ -78,7 +78,7 @@ module okr_tx_credit_fv
       .ds_shared_i   (ds_shared_i),
       .avail_o       (avail),
       .reserve_o     (reserve),
-      .outstanding_o (outstanding),
+      .taken_o       (taken),
       .returned_o    (returned),
       .credits_used_o(credits_used),
       .excess_o      (excess),

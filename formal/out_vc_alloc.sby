@@ -4,7 +4,7 @@ handover
 
 [options]
 interleave: mode prove
-interleave: depth 4
+interleave: depth 8
 handover: mode cover
 handover: depth 12
 

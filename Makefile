@@ -10,9 +10,9 @@ SEEDS      ?=
 
 .PHONY: ci lint test accept elab formal coverage mutants synth pnr gls gls_test gls_reset clean
 
-# M24 survives every test so far and is left out of CI until it is killed or waived. Coverage
-# misses its targets (see the README), so CI reports it and fails only when it cannot run.
-CI_MUTANT_SKIP ?= M24
+# Coverage misses its targets (see the README), so CI reports it and fails only when it cannot
+# run.
+CI_MUTANT_SKIP ?=
 
 ci: lint test
 	$(MAKE) coverage COVERAGE_STRICT=0

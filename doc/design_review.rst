@@ -317,7 +317,8 @@ not yet written.
      - A credit return pays for the credits taken by the VC's packets first
        and then for what is still owed, and owed credits alone never run the
        timer.
-     - Switch and output test ``owed_drain``
+     - Switch and output test ``owed_drain``, router test
+       ``downstream_residue``
    * - R4-3
      - ``WDOG_TIMEOUT`` is set to 8. At link-up every VC has credits
        outstanding, and VC 0 sees its first return only after the seven
@@ -354,7 +355,8 @@ not yet written.
      - The pay order is fixed: VC 0's reserve, the reserves of VCs 1 to 7 in
        turn, then VC 0's shared pool, at most 15 credits of one VC at a time.
        A residue above 184 holds back the reserves at the end of that order.
-     - Input buffer test ``advertise`` (a residue of 200 slots)
+     - Input buffer test ``advertise`` (a residue of 200 slots), router test
+       ``link_residue``
    * - R4-6
      - The downstream returns one credit too many on VC 0 while 193 are owed.
        The tx takes it as a payment. It is counted as excess credit only when

@@ -41,10 +41,11 @@ Two builds ship from one parameter: dragonfly and folded Clos.
   downstream credits, one shared-pool waiter at a time, credit-overflow
   detection, link arbitration and a stuck-output watchdog that drains whole
   packets.
-- Link sessions: `ready_o` per port, tx credits reloaded at link-up, rx
-  credits dropped at link-down, and a small tx queue that restarts a packet
-  that sent nothing before the link fell, so a link outage never leaks
-  credits.
+- Link sessions: `ready_o` per port, credits advertised by the receiver at
+  each link-up (so a port comes back at once, even with packets of the old
+  session still in its buffer), rx credits dropped at link-down, and a small
+  tx queue that restarts a packet that sent nothing before the link fell, so
+  a link outage never leaks credits.
 - APB4 register block with per-port counters, an error log whose lost count
   covers every dropped record, a time-out for accesses no tile answers, and a
   level interrupt. The C register header is `sw/okr_regs.h`.
@@ -68,16 +69,16 @@ The test command is `make ci`. It runs the targets below, in this order:
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` on the radix-64 tile and the radix-4 router, and slang on the radix-64 router, in both builds. Waivers are in `lint/verilator.vlt`, each with its reason |
-| `make test` | Builds one testbench binary per configuration and runs `dv/tests.list`: the router tests at radix 4 and 16, the unit testbenches of the input buffer with the ingress checker, the route unit, and the switch with the output port, and the register header check, which reads and writes every register of `sw/okr_regs.h` at the header's address. Builds and tests share one job pool |
+| `make test` | Builds one testbench binary per configuration, with line coverage and cover points, and runs `dv/tests.list`: the router tests at radix 4 and 16, the unit testbenches of the input buffer with the ingress checker, the route unit, and the switch with the output port, and the register header check, which reads and writes every register of `sw/okr_regs.h` at the header's address. Builds and tests share one job pool |
 | `make elab` | Yosys reads the radix-64 tile, the radix-64 top with the tile as a black box, and the whole radix-4 router, and fails on latches, combinational loops, undriven or multiply driven nets and initial values |
+| `make coverage` | Merges the line coverage and cover points of the tests that passed in the last `make test` (no second build) and reports lines, branches and cover points per unit against `doc/test_plan.rst`. While the targets are missed it fails only when it cannot run |
 | `make formal` | Runs every SymbiYosys task of `formal/` side by side and prints one line each. An undecided or timed-out task fails |
-| `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the committed tree and runs its test. In CI every row runs except M24, see the known issues |
+| `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the committed tree and runs its one named test |
 
 Other targets, outside CI:
 
 | Target | What it does |
 | --- | --- |
-| `make coverage` | Runs the test list with line coverage and the cover points of `dv/cover/`, merges the data and reports lines, branches and cover points per unit (`doc/test_plan.rst`) |
 | `make accept` | The radix-64 runs of `dv/accept.list`. The tile is verilated once as a library that serves all 64 instances |
 | `make synth` | Radix-64 synthesis on ASAP7 in the OpenROAD flow (one tile, and the glue with every tile a black box), timed in OpenSTA at 400 MHz at the slow corner. The router is timed with 64 instances of the tile's timing model. Needs `FLOW_HOME` |
 | `make pnr` | Layout of the unit blocks of the radix-16 tile on ASAP7 from one `syn/pnr.mk` and one SDC, at both corners, with a report of cells, area, slack, DRC and unrouted nets per block. Needs `FLOW_HOME` |
@@ -88,8 +89,10 @@ Other targets, outside CI:
 of the selected tests for a seed sweep. Tools: Verilator 5, slang, Yosys
 with `read_slang`, SymbiYosys with Bitwuzla, ccache, Python 3, and for
 `make synth` and `make pnr` the OpenROAD flow with ASAP7. `.ci/run` installs
-what is missing and runs `make ci`, which took 24 minutes on 8 cores (135
-CPU minutes) from a clean clone.
+what is missing and runs `make ci`. On this tree its test builds took
+8,000 CPU seconds (the radix-16 builds 5,300 of them), the tests 4,100 and
+the formal tasks 1,900, and the whole target took over an hour on 8 cores
+shared with other work.
 
 ## Measured results
 
@@ -99,17 +102,21 @@ requirements' figures.
 | Figure | Target | Measured | Where |
 | --- | --- | --- | --- |
 | Zero-load latency, header in to header out, 1 / 5 / 9 flits | at most 24 cycles | 17 / 17 / 20 cycles at radix 4, 16 and 64, both builds | `make test` and `make accept` (`latency`) |
-| Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 95.0% dragonfly, 98.1% Clos | `make accept` (`throughput`) |
+| Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 98.2% Clos with the advertised credits, 95.0% dragonfly before them (98.1% Clos then) | `make accept` (`throughput`) |
+| Bad neighbor at radix 64, 1 packet in 500 damaged in each class under full load | no good packet lost, every bad packet counted once | no good packet lost and every counter exact in both builds (dragonfly 126,516 and Clos 126,486 packets delivered, 169 and 170 link-downs mid-packet) | `make accept` (`bad_neighbor`) |
 | The same with all traffic on one VC | reported | 91.3% at radix 64, both builds | `make accept` (`throughput_1vc`) |
-| Stuck output, first discard after the last credit | timeout + 64 = 320 cycles | 263 and 269 cycles at radix 4, 292 at radix 16, seen at `irq_o` | `make test` (`stuck_output`) |
-| The same with the link held down, and with the neighbor resuming in mid-drain | 320 cycles | 263 to 271 cycles at radix 4 | `make test` (`stuck_link_down`, `stuck_resume`) |
-| Stuck output, worst change of the other outputs' rate over 10,000 cycles | at most 5% | 0.8% or less at radix 4 and 16, 0.7% at radix 64 | `make test`, `make accept` (`stuck_output`) |
-| Route around congestion, traffic for the slow group with adaptivity on against off | at least 2 times | 5.0 times at radix 4, 28 times at radix 16 (dragonfly) | `make test` (`adaptive_detour`) |
-| Clos up-port load at full load, worst 1,000-cycle slice against the fair share | within the testbench's 40% | 4% at radix 4, 5% at radix 16 | `make test` (`up_balance`) |
+| Stuck output, first discard after the last credit | timeout + 64 = 320 cycles | 269 and 274 cycles at radix 4, 293 at radix 16, seen at `irq_o` | `make test` (`stuck_output`) |
+| The same with the link held down, and with the neighbor resuming in mid-drain | 320 cycles | 263 to 274 cycles at radix 4, 265 and 271 at radix 16 | `make test` (`stuck_link_down`, `stuck_resume`) |
+| Stuck output, worst change of the other outputs' rate over 10,000 cycles | at most 5% | 0.3% at radix 4, 0.7% at radix 16, 0.7% at radix 64 (Clos). With the link held down 0.6% at radix 4 and 1.8% at radix 16 | `make test`, `make accept` (`stuck_output`) |
+| Stuck output at radix 64, first discard after the last credit | 320 cycles | 267 cycles (Clos), seen at `irq_o` | `make accept` (`stuck_output`) |
+| Route around congestion, traffic for the slow group with adaptivity on against off | at least 2 times | 4.97 times at radix 4, 28.0 times at radix 16 (dragonfly) | `make test` (`adaptive_detour`) |
+| Clos up-port load at full load, worst 1,000-cycle slice against the fair share | within the testbench's 40% | 3% at radix 4, 4% at radix 16 | `make test` (`up_balance`) |
+| Port ready again after a link-down under full load | none set (testbench bound 8 cycles) | 3 cycles after `link_up_i` falls, no good packet lost | `make test` (`link_flap`) |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
-| Deliberate test bugs caught | every mutant not waived | 30 rows are in play (M01 to M31 without the waived M16). The 29 that CI runs are killed. M24 survives every test and is skipped as a known survivor | `make mutants` |
-| Formal proofs, radix 4 | every task proved | 14 properties proved by k-induction and 2 cover checks reached, see below | `make formal` |
+| Deliberate test bugs caught | every mutant not waived | 30 rows are in play (M01 to M31 without the waived M16), each with one named test, and CI runs all 30. M01 to M09, M11 to M15 and M17 to M23 were killed by their named tests on the final tree. M10 survived its earlier test after the input buffer change and now names `ibuf_df/link_down`, which kills it (run on a copy). M24 is killed by `swout_df/drain_burst` and by `make formal` (`col_buf:drain_bound`) | `make mutants` |
+| Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines and 98.5% of branches for the design, every unit at 98.7% of lines and 93.8% of branches or more, 85 of 86 cover points hit | `make coverage` |
+| Formal proofs, radix 4 | every task proved | 17 properties proved by k-induction and 3 cover checks reached, see below | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
 | Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Other blocks not laid out yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset (499,416 cells) | `make gls_reset` |
@@ -120,13 +127,16 @@ The formal tasks run at radix 4 with these depths and reductions:
 | Task | Property | Induction depth |
 | --- | --- | --- |
 | `free_list:ownership` | the free list never hands out an owned slot, and free plus owned slots are constant (8 slots) | 3 |
-| `tx_credit:pool` (3 pool sizes) | outstanding credits beyond the reserve never exceed the shared pool | 8 |
-| `tx_credit:conservation` (3 pool sizes) | outstanding equals reserved but unsent plus sent minus returned, across link-down and link-up | 8 |
-| `rx_credit:conservation` | per VC, received minus credited equals held plus pending plus credits on the wire, across sessions | 8 |
-| `rx_credit:pool` | no overrun from an upstream that keeps the same accounting, shared pool within 184 (traffic on 4 VCs) | 8 |
+| `tx_credit:pool` (3 pool sizes) | outstanding credits beyond the reserve never exceed the shared pool, every VC loaded at link-up | 8 |
+| `tx_credit:conservation` (3 pool sizes) | outstanding equals unsent plus held downstream plus still owed plus returning, and the downstream's pool and buffer with its residue never overflow, for a downstream that owes its whole buffer at each link-up and pays only beyond its residue | 8 |
+| `rx_credit:conservation` | per VC, the upstream's count equals held plus owed, paid, pending, dropped and wire credits, across sessions with any residue | 8 |
+| `rx_credit:residue` | owed credits equal the payable count plus the residue once the payable count is loaded (writes assumed to find a free slot) | 3 |
+| `rx_credit:pool` | no overrun from an upstream that keeps the same accounting, shared pool within 184, no slot free in the start cycle (traffic on 4 VCs, owed on 8) | 8 |
 | `sw_alloc:locks` | no interleaving within a column VC, column credits within depth | 4 |
 | `sw_alloc:bound` | a request that stays eligible is granted within 62 cycles | 32 |
 | `rr_arb:start_bound` | a held start request of the output is granted within 8 cycles | 10 |
+| `out_vc_alloc:interleave` | every read of an output VC takes the next flit of the oldest claimed packet, from its own row, tail last | 8 |
+| `col_buf:drain_bound` | a held drain request of a column buffer is picked within 8 cycles | 14 |
 | `row_buf:in_order`, `col_buf:in_order` | every flit is read once, in order per VC | 3 |
 
 The radix-64 build of `make accept` takes about 19 minutes per build on a
@@ -136,90 +146,101 @@ second on one core.
 
 ## Known issues
 
-Failing tests, kept in `dv/tests.list` with the `xfail` mark so that CI
-reports them without failing:
+No test in `dv/tests.list` is marked `xfail`. The two radix-64
+`bad_neighbor` entries of `dv/accept.list` keep the mark, see below.
 
-- `clos2x2` `bad_neighbor` seed 1 (use case 2): 541 good packets are drained
-  at ports whose link went down. A port's own released packets can wait in
-  row buffer VCs behind packets for its own output, which cannot move while
-  its link is down, so `ready_o` and the link stay down until the watchdog
-  drains that output (design review R3-7). With `WDOG_TIMEOUT` at 0 such a
-  port stays not ready until software sets and clears its port reset. The
-  fix needs a change of the session rule and is not made. At radix 16 the
-  test (not in the list) lost 452 and 749 good packets on the tree before
-  the output and ingress fixes of design review R3-1 and R3-2, mostly drains
-  at ports that went down, and has not been rerun since.
-- `df2x2` `hotspot` seeds 21 and 31, found by the seed sweep: one input gets
-  565 flits of the converged output against the test's floor of half its
-  fair share (666), or waits 305 cycles against the test's bound of 288. The
-  specification states no fairness or end-to-end grant bound for
-  convergence, and the cause has not been traced.
-
-Other known issues:
-
-- Mutant M24 (`okr_col_buf`, the drain arbiter's pointer never advances)
-  survives every test, including the switch and output test `drain_shared`,
-  which drains several VCs of one column buffer at once. The specification
-  gives no fairness rule among draining VCs beyond the timeout plus 64
-  bound, which the mutant still meets. CI skips it and prints it as a known
-  survivor. M16 is waived in the table with its reason, and M31 was drawn
-  beside it. Rows other than M17, M18 and M31 still name their whole unit
-  testbench rather than one test.
-- `make coverage` misses its targets and is not in CI. On a partial run
-  (2x2 and unit configurations, part of it before the last merges) it
-  measured 98.9% of lines and 91.5% of branches, with the CSR unit at 82.0%
-  of branches, and 16 of 86 cover points missed: two CSR error responses,
-  header faults on a discarding VC, bad VC and overrun on an open VC, three
-  output VC states at link-down and port reset, and three tx queue points.
-- `make formal` proves the input buffer's ownership only for one free list,
-  because the slot count of `okr_inbuf` is a package constant with no small
-  size. The output VC allocator's no-interleaving property is not proved
-  yet. The tx credit proofs fix the pool sizes at three small pairs and the
-  rx pool proof drives 4 of 8 VCs, because the solvers did not finish at the
-  reset values.
+- Use case 2 at radix 64: `bad_neighbor` with link-downs has not run on the
+  tree with the advertised credits. At radix 4 and 16 it passes in both
+  builds with no good packet lost (it lost 541 at radix 4 and 452 to 749 at
+  radix 16 before design review R3-7 was fixed).
+- Design review R4-4 is fixed only in part. A residue above 184 slots at the
+  downstream holds back the reserves at the end of the pay order, and a
+  packet kept in the tx queue for such a VC stops every VC of the port until
+  the residue falls, or until the watchdog drains it. No test covers it, and
+  no test covers R4-3 (a nonzero `WDOG_TIMEOUT` below 64 can drain a VC at
+  link-up, which the specification states as a limit of use).
+- The hotspot fix marks a packet old once it has waited 512 cycles. A packet
+  whose tail arrives more than 1,023 cycles after its header (only with
+  `OPEN_TIMEOUT` above 1,023 or 0) still has a wrapped stamp at release and
+  can rank as young.
+- The specification gives no upper bound for `ready_o` rising after a
+  session ends. The router tests check their own bound of 8 cycles and
+  measure 3.
+- `make coverage` runs in CI on the data of `make test` and reports, but
+  fails only when it cannot run, because one cover point of the test plan is
+  never hit: a header overrun on a VC in discard-to-last
+  (`okr_ingress_cover.overrun_hdr_discard_c`). The line and branch targets
+  are met, see the results above.
+- `make ci` is far over its half-hour aim. The test builds with coverage
+  take 8,000 CPU seconds, over a third of it for the radix-16 register
+  testbench alone, and every mutant is built again. On a 2-core machine the
+  whole target would take well over two hours.
+- `make formal` takes about 6 minutes on 8 idle cores (estimated from the
+  task times), more than its share of the half-hour CI. The free-slot
+  property of the rx (a write legal by the counts finds a free slot) timed
+  out at 20 minutes, so `rx_credit:residue` assumes it and only the input
+  buffer's simulation assertion checks it. Credit conservation has no
+  concurrent assertion in the RTL, only the formal harnesses' properties.
+  The input buffer's ownership is proved only for one free list, because the
+  slot count of `okr_inbuf` is a package constant with no small size. The tx
+  credit proofs fix the pool sizes at three small pairs and the rx pool proof
+  drives 4 of 8 VCs, because the solvers did not finish at the reset values.
 - The router's random tests keep each sink from stalling past the watchdog
   timeout, so they never drain under random traffic, because the model
   cannot predict which packets a drain takes. Drains are covered by the
   directed stuck-output tests and by the switch and output testbench.
-- The switch and output testbench's final check and `TX_CREDIT_STATUS` bit
-  16 see only tx discards begun in port reset, not drain or link-down
-  discards.
-- The specification states a grant bound for the subswitch allocator only
-  as proved by `make formal` at radix 4 (62 cycles). The `hotspot` test
-  checks a testbench bound of its own.
-- The seed sweep (50 seeds of every random router test) ran at radix 4 only,
-  and on the unit testbenches of the input buffer. The radix-16 sweep and
-  the route and switch unit sweeps on the final tree have not been run.
-- Not all of `make accept` has run on the final tree: the use case tests
-  added to `dv/accept.list` (`bad_neighbor`, `stuck_link_down`,
-  `adaptive_detour`, `up_balance`) have no radix-64 figure yet. The radix-64
-  figures above were measured on the tree before the output and ingress
-  fixes of design review R3-1 and R3-2, except `latency`, which gave the
-  same figures on the final tree. The radix-64 stuck-output figure (273 cycles) was seen by APB
-  polling, before the test moved to `irq_o`.
+- The seed sweep ran 50 seeds of `link_down`, `port_reset`, `reset`,
+  `random` and `hotspot` at radix 4 in both builds on the tree with the
+  advertised credits and the hotspot fix, with no failure. At radix 16 it ran
+  9 to 25 seeds of the same tests and 11 seeds of `faults`, `commit` and
+  `hotspot` (Clos) on an earlier tree of this change, with no failure.
+  `faults` and `commit` at radix 4, and the route and switch unit sweeps (50
+  seeds each, no failure), predate the link session change. No radix-16
+  configuration has reached 50 seeds.
+- `make accept` ran on an earlier tree of the credit advertisement (before
+  the hotspot fix and the registered busy flag of the route unit), and only
+  part of it finished: Clos `throughput`, `latency`, `faults`,
+  `bad_neighbor_links_up` and `stuck_output`, dragonfly `latency`, and
+  `bad_neighbor` in both builds (run with the runner's command line on the
+  binaries it had built). The dragonfly `throughput` figure and both
+  `throughput_1vc` figures predate the credit advertisement. `adaptive_detour` (use case
+  4), `up_balance`, `hotspot`, `stuck_link_down` and `stuck_resume` have no
+  radix-64 figure.
 - `make pnr` has laid out two of the radix-16 tile's blocks (congestion and
   port CSR), both in the dragonfly build. The partition comes from one
   synthesis of the radix-16 tile with its units kept, run by hand with the
   flow's synthesis step outside a make target: 209,000 cells and 62 RAM
   macros (input buffer 58,500, switch 55,400, route 39,900, ingress 23,700,
-  output 23,000, port CSR 7,200, congestion 640). The port CSR run used 60 ps of credited sending clock tree in
-  its minimum input delays, not the 80 ps now in the SDC. Ingress, route,
-  output, input buffer and switch are not laid out, and the input buffer and
-  switch must be split to stay under 40,000 cells.
-- `make gls_test`, the netlist test with traffic, has not run to the end:
-  its Verilator build of the 499,416-cell netlist passed 5.7 GB and was
-  stopped. The gate-level netlist comes from Yosys with ABC's default script,
-  because the flow's own synthesis ran its timing-driven mapping once per
-  uniquified instance. The Clos build has no gate-level run.
+  output 23,000, port CSR 7,200, congestion 640). The port CSR run used 60
+  ps of credited sending clock tree in its minimum input delays, not the 80
+  ps now in the SDC. The route block's run failed at CTS on a path from the
+  bank select input to the busy flag output, with no budget between the
+  SDC's input and output delays (setup -155 ps, hold -100 ps). The flag is
+  now registered and the block has not been laid out again. The switch's
+  allocator (`okr_sw_alloc`, 9,523 cells) stopped at CTS with setup -1,474
+  ps: its path from the row buffers' heads to the grants (about 35 levels,
+  1,401 ps) gets no budget when the SDC gives both ports half a cycle. The
+  ingress, output, input buffer and row buffer blocks are not laid out, and
+  the input buffer must be split to stay under 40,000 cells.
+- `make gls_test` ran to the end once, on a netlist of the tree before this
+  change (516,759 cells, built unit by unit in 71 minutes and 1 GB): every
+  packet of `df2x2` `random` seed 1 arrived, but the test failed because
+  undefined constants of the Yosys netlist came up random in Verilator and
+  set the error log's lost flag. The netlist synthesis now ties them to 0,
+  and the target has not been run again. The Clos build has no gate-level
+  run.
 - The input buffer (58,500 cells at radix 16) cannot be split into
   submodules under 40,000 cells, because most of it is its own logic, such
   as the 2,048-bit next-slot array in flops. Moving that array into a RAM
   behind a wrapper would allow it.
 - `make synth` figures are from synthesis without wire delays or clock
-  uncertainty, so layout will take some of the margin.
+  uncertainty, so layout will take some of the margin, and they predate this
+  change. A synthesis of the ingress block alone at radix 16 after this
+  change gave -62 ps at `rel_o.valid` against its unit-port budget (+128 ps
+  before).
 - The tile is far larger than the architecture's estimate of about 30,000
-  cells for a radix-16 tile (209,000, see above). At radix 64
-  the switch alone is 121,000 cells, mostly sideband and head registers of
-  the row buffers.
+  cells for a radix-16 tile (209,000, see above). At radix 64 the switch
+  alone is 121,000 cells, mostly sideband and head registers of the row
+  buffers.
 - Verilator `-Wall` runs on the radix-64 tile and the radix-4 router rather
   than on the flat radix-64 router, which takes over 8 minutes and 6 GB.

@@ -172,7 +172,7 @@ No test in `dv/tests.list` is marked `xfail`. The two radix-64
   (`okr_ingress_cover.overrun_hdr_discard_c`). The line and branch targets
   are met, see the results above.
 - `make ci` is far over its half-hour aim. The test builds with coverage
-  take 8,000 CPU seconds, over a third of it for the radix-16 register
+  take 8,000 CPU seconds, a quarter of it for the radix-16 register
   testbench alone, and every mutant is built again. On a 2-core machine the
   whole target would take well over two hours.
 - `make formal` takes about 6 minutes on 8 idle cores (estimated from the

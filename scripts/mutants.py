@@ -155,6 +155,8 @@ def run_one(row, selection, pool_fds, jobs, coverage):
     text = result.stdout
     with open(os.path.join(work, "result.txt"), "w") as handle:
         handle.write(text + result.stderr)
+    # Only the result is kept: a CI run builds every mutant and must fit a small disk.
+    shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
     # A wall-clock time-out is no kill. The testbench's cycle watchdog reports a failure.
     fails = [l for l in text.splitlines() if l.startswith("FAIL ")]
     killers = [l.split()[1].rstrip(":") for l in fails

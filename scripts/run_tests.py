@@ -111,6 +111,16 @@ def timed(cmd, **kwargs):
     return process.returncode, usage.ru_utime + usage.ru_stime
 
 
+def prune(obj):
+    """Remove the intermediate objects once the binary is linked. Precompiled headers, objects
+    and archives take about four fifths of a build folder, and a CI run with a build per mutant
+    must fit a small disk. ccache keeps the compiled objects for the next build."""
+    for folder, _, names in os.walk(obj):
+        for name in names:
+            if name.endswith((".o", ".a", ".gch", ".d")):
+                os.remove(os.path.join(folder, name))
+
+
 def build(config, out, pool, coverage):
     top, filelist, variant, rows, cols = CONFIGS[config]
     obj = os.path.join(out, config)
@@ -149,6 +159,8 @@ def build(config, out, pool, coverage):
             if code == 0:
                 code, cpu = timed(["make", "-C", obj, "-f", f"V{top}.mk", "-f", "opt.mk"],
                                   stdout=log, stderr=subprocess.STDOUT, **make_kwargs)
+            if code == 0:
+                prune(obj)
     finally:
         pool.release(token)
     return config, code == 0, verilate, verilate + cpu, time.monotonic() - start

@@ -412,6 +412,7 @@ module tb_ibuf #(
   // MONITOR
   sample_t sample;
   bit      trace = 1'b0;
+  longint  pin_credits[NumVcs];  // credits seen at rx_credit_o since reset
 
   function automatic void print_trace();
     string line;
@@ -507,6 +508,7 @@ module tb_ibuf #(
           ))
         model.error("control output unknown");
       if (trace) print_trace();
+      if (rx_credit.valid) pin_credits[rx_credit.vc] += longint'(rx_credit.count);
       model.step(sample);
 
       // Route requests are answered exactly five cycles later
@@ -625,6 +627,7 @@ module tb_ibuf #(
     end
     route_q.delete();
     for (int c = 0; c < MaxCols; c++) row_q[c].delete();
+    for (int v = 0; v < NumVcs; v++) pin_credits[v] = 0;
     wait_cycles(6);
     @(negedge clk);
     rst_n = 1'b1;
@@ -1477,6 +1480,102 @@ module tb_ibuf #(
     final_checks("overrun_open");
   endtask
 
+  // OVERRUN ON A DISCARDING VC
+  // VC a holds exactly its reserve and VC b the whole shared pool, behind the stalled column.
+  // Headers found bad at that boundary leave VC a discarding to the last flit, and a header
+  // sent without credit then ends the discard and is an overrun. Every flit of this phase finds
+  // no slot, so none is written or credited, and each overrun packet counts once. VC z keeps
+  // its own reserve and goes on through the other column meanwhile.
+  task automatic test_overrun_discard();
+    pkt_spec_t p;
+    port_cfg_t c;
+    int        a;
+    int        b;
+    int        z;
+    int        held;
+    longint    credits_before[NumVcs];
+    c = default_cfg();
+    c.dest_limit = 20'h01000;
+    start_test(c);
+    a = legal_vc(0);
+    b = legal_vc(1);
+    z = legal_vc(2);
+    set_route(20'h00400, 1'b1, 0, 0, 0, CauseNone);
+    for (int i = 0; i < 4; i++) set_route(DestBase + 20'h10 + 20'(i), 1'b1, 1, 1, i, CauseNone);
+    row_block[0] = 1'b1;
+    use_row_credits();
+    fill_held(b, Reserve + Shared);
+    fill_held(a, Reserve);
+    wait_quiet(3000, "overrun_discard fill", 2'b01);
+    held = model.total_used();
+    if (held != 2 * Reserve + Shared)
+      model.error($sformatf("overrun_discard fill holds %0d slots", held));
+    credits_before = pin_credits;
+
+    // A bad header check and its first payload flit, then an overrun header of three flits
+    strict_order = 1'b1;
+    p = spec(a, DestBase, 6);
+    p.bad_check = 1'b1;
+    p.sent = 2;
+    p.rogue = 1'b1;
+    enqueue(p);
+    p = spec(a, DestBase + 1, 3);
+    p.rogue = 1'b1;
+    enqueue(p);
+
+    // A poisoned header alone, then a 1-flit overrun
+    p = spec(a, DestBase + 2, 4);
+    p.poison_at = 0;
+    p.sent = 1;
+    p.rogue = 1'b1;
+    enqueue(p);
+    p = spec(a, DestBase + 3, 1);
+    p.rogue = 1'b1;
+    enqueue(p);
+    wait_quiet(500, "overrun_discard overruns", 2'b01);
+    strict_order = 1'b0;
+    expect_only(CauseHdrCheck, 1, CausePoison, 1, CauseOverrun, 2);
+    model.check_counts("overrun_discard overruns");
+    if (model.total_used() != held)
+      model.error($sformatf(
+                  "overrun_discard: %0d slots held after the overruns, %0d before",
+                  model.total_used(),
+                  held
+                  ));
+    for (int v = 0; v < NumVcs; v++) begin
+      if (pin_credits[v] != credits_before[v])
+        model.error($sformatf(
+                    "overrun_discard: %0d credits returned on VC %0d for flits that found no slot",
+                    pin_credits[v] - credits_before[v],
+                    v
+                    ));
+    end
+    if (up_used[a] != Reserve)
+      model.error($sformatf("overrun_discard: upstream holds %0d credits of VC %0d", up_used[a], a));
+    check_upstream("overrun_discard overruns");
+
+    // The other VC goes on through column 1 while column 0 stays stalled
+    credits_before = pin_credits;
+    for (int i = 0; i < 4; i++) enqueue(spec(z, DestBase + 20'h10 + 20'(i), 5));
+    wait_quiet(1000, "overrun_discard other VC", 2'b01);
+    expect_released(1 + 22 + 1 + 4);
+    if (pin_credits[z] - credits_before[z] != 20)
+      model.error($sformatf(
+                  "overrun_discard: VC %0d got %0d credits back for 20 flits",
+                  z,
+                  pin_credits[z] - credits_before[z]
+                  ));
+
+    // After the drain VC a carries a packet again
+    row_block[0] = 1'b0;
+    wait_quiet(3000, "overrun_discard drain");
+    enqueue(spec(a, DestBase + 20'h10, 4));
+    wait_quiet(500, "overrun_discard");
+    expect_only(CauseHdrCheck, 1, CausePoison, 1, CauseOverrun, 2);
+    expect_released(1 + 22 + 1 + 4 + 1);
+    final_checks("overrun_discard");
+  endtask
+
   // RESERVATION BOUNDARY
   // Queue {vc 0, col 0} is held without row credits after it has used its eight, so every
   // packet routed there stays in the buffer.
@@ -2174,6 +2273,7 @@ module tb_ibuf #(
       "start_free":       test_start_free();
       "discard_faults":   test_discard_faults();
       "overrun_open":     test_overrun_open();
+      "overrun_discard":  test_overrun_discard();
       "random":           test_random(1'b0);
       default:            model.error($sformatf("unknown test %s", test_name));
     endcase

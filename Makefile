@@ -10,12 +10,10 @@ SEEDS      ?=
 
 .PHONY: ci lint test accept elab formal coverage mutants synth pnr gls gls_test gls_reset clean
 
-# Coverage misses its targets (see the README), so CI reports it and fails only when it cannot
-# run.
 CI_MUTANT_SKIP ?=
 
 ci: lint test
-	$(MAKE) coverage COVERAGE_STRICT=0
+	$(MAKE) coverage
 	$(MAKE) elab formal
 	$(MAKE) mutants MUTANT_SKIP="$(CI_MUTANT_SKIP)"
 

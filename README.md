@@ -101,15 +101,16 @@ requirements' figures.
 
 | Figure | Target | Measured | Where |
 | --- | --- | --- | --- |
-| Zero-load latency, header in to header out, 1 / 5 / 9 flits | at most 24 cycles | 17 / 17 / 20 cycles at radix 4, 16 and 64, both builds | `make test` and `make accept` (`latency`) |
-| Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 98.2% Clos with the advertised credits, 95.0% dragonfly before them (98.1% Clos then) | `make accept` (`throughput`) |
-| Bad neighbor at radix 64, 1 packet in 500 damaged in each class under full load | no good packet lost, every bad packet counted once | no good packet lost and every counter exact in both builds (dragonfly 126,516 and Clos 126,486 packets delivered, 169 and 170 link-downs mid-packet) | `make accept` (`bad_neighbor`) |
-| The same with all traffic on one VC | reported | 91.3% at radix 64, both builds | `make accept` (`throughput_1vc`) |
+| Zero-load latency, header in to header out, 1 / 5 / 9 flits | at most 24 cycles | 17 / 17 / 20 cycles at radix 4 and 16, both builds, and at radix 64 in both builds on an earlier tree | `make test` and `make accept` (`latency`) |
+| Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 95.1% dragonfly. Clos 98.2% on an earlier tree | `make accept` (`throughput`) |
+| The same with all traffic on one VC | reported | 91.3% in both builds, before the credit advertisement | `make accept` (`throughput_1vc`) |
+| Bad neighbor at radix 64, 1 packet in 500 damaged in each class under full load | no good packet lost, every bad packet counted once | no good packet lost and every counter exact in both builds (dragonfly 126,537 and Clos 126,484 packets delivered, 166 and 164 link-downs mid-packet, 229 to 279 packets in each other class) | `make accept` (`bad_neighbor`) |
 | Stuck output, first discard after the last credit | timeout + 64 = 320 cycles | 269 and 274 cycles at radix 4, 293 at radix 16, seen at `irq_o` | `make test` (`stuck_output`) |
 | The same with the link held down, and with the neighbor resuming in mid-drain | 320 cycles | 263 to 274 cycles at radix 4, 265 and 271 at radix 16 | `make test` (`stuck_link_down`, `stuck_resume`) |
-| Stuck output, worst change of the other outputs' rate over 10,000 cycles | at most 5% | 0.3% at radix 4, 0.7% at radix 16, 0.7% at radix 64 (Clos). With the link held down 0.6% at radix 4 and 1.8% at radix 16 | `make test`, `make accept` (`stuck_output`) |
-| Stuck output at radix 64, first discard after the last credit | 320 cycles | 267 cycles (Clos), seen at `irq_o` | `make accept` (`stuck_output`) |
+| Stuck output, worst change of the other outputs' rate over 10,000 cycles | at most 5% | 0.3% at radix 4, 0.7% at radix 16, 0.7% at radix 64 in both builds. With the link held down 0.6% at radix 4 and 1.8% at radix 16 | `make test`, `make accept` (`stuck_output`) |
+| Stuck output at radix 64, first discard after the last credit | 320 cycles | 266 cycles dragonfly, 267 Clos, seen at `irq_o` | `make accept` (`stuck_output`) |
 | Route around congestion, traffic for the slow group with adaptivity on against off | at least 2 times | 4.97 times at radix 4, 28.0 times at radix 16 (dragonfly) | `make test` (`adaptive_detour`) |
+| The same at radix 64, one of 32 global ports credited at a quarter of line rate | at least 2 times | 116 times (29.08 against 0.25 flits a cycle, dragonfly) | `make accept` (`adaptive_detour`) |
 | Clos up-port load at full load, worst 1,000-cycle slice against the fair share | within the testbench's 40% | 3% at radix 4, 4% at radix 16 | `make test` (`up_balance`) |
 | Port ready again after a link-down under full load | none set (testbench bound 8 cycles) | 3 cycles after `link_up_i` falls, no good packet lost | `make test` (`link_flap`) |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
@@ -139,20 +140,21 @@ The formal tasks run at radix 4 with these depths and reductions:
 | `col_buf:drain_bound` | a held drain request of a column buffer is picked within 8 cycles | 14 |
 | `row_buf:in_order`, `col_buf:in_order` | every flit is read once, in order per VC | 3 |
 
-The radix-64 build of `make accept` takes about 19 minutes per build on a
-loaded machine (tile library 11 minutes, top 8 minutes), with about 1.2 GB
-resident at the sampled peak, and simulates 134 to 163 cycles per CPU
-second on one core.
+On this tree the radix-64 builds of `make accept` took 10 minutes
+(dragonfly, 3 jobs) and 22 minutes (Clos, 2 jobs, 1,070 CPU seconds) with the
+shared compiler cache, on a machine with a load of 17 to 25. No process
+of either build went above 1.13 GB resident. The runs simulated 78 to 101
+cycles per CPU second on one core at that load, and took 11 to 32 minutes
+each.
 
 ## Known issues
 
-No test in `dv/tests.list` is marked `xfail`. The two radix-64
-`bad_neighbor` entries of `dv/accept.list` keep the mark, see below.
+No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
 
-- Use case 2 at radix 64: `bad_neighbor` with link-downs has not run on the
-  tree with the advertised credits. At radix 4 and 16 it passes in both
-  builds with no good packet lost (it lost 541 at radix 4 and 452 to 749 at
-  radix 16 before design review R3-7 was fixed).
+- Use case 2 at radix 64: `bad_neighbor` passes in both builds, but it takes
+  down the link of one port at a time, so the link-down class reaches about
+  1 packet in 780 (166 and 164 of about 128,000), not 1 in 500. The other
+  seven classes are drawn at 1 in 500.
 - Design review R4-4 is fixed only in part. A residue above 184 slots at the
   downstream holds back the reserves at the end of the pay order, and a
   packet kept in the tx queue for such a VC stops every VC of the port until
@@ -197,15 +199,15 @@ No test in `dv/tests.list` is marked `xfail`. The two radix-64
   `faults` and `commit` at radix 4, and the route and switch unit sweeps (50
   seeds each, no failure), predate the link session change. No radix-16
   configuration has reached 50 seeds.
-- `make accept` ran on an earlier tree of the credit advertisement (before
-  the hotspot fix and the registered busy flag of the route unit), and only
-  part of it finished: Clos `throughput`, `latency`, `faults`,
-  `bad_neighbor_links_up` and `stuck_output`, dragonfly `latency`, and
-  `bad_neighbor` in both builds (run with the runner's command line on the
-  binaries it had built). The dragonfly `throughput` figure and both
-  `throughput_1vc` figures predate the credit advertisement. `adaptive_detour` (use case
-  4), `up_balance`, `hotspot`, `stuck_link_down` and `stuck_resume` have no
-  radix-64 figure.
+- `make accept` has run in part on this tree, each run from the binary of
+  its build with the runner's command line: `throughput` (dragonfly),
+  `bad_neighbor` and `stuck_output` in both builds, and `adaptive_detour`,
+  all passing. Clos `throughput`, `latency`, `faults` and
+  `bad_neighbor_links_up` and dragonfly `latency` last passed on an earlier
+  tree of the credit advertisement, and both `throughput_1vc` figures predate
+  it. `up_balance`, `hotspot`, `stuck_link_down`, `stuck_resume`,
+  `single_9`, `random` and dragonfly `faults` and `bad_neighbor_links_up` have
+  not run at radix 64 on this tree.
 - `make pnr` has laid out two of the radix-16 tile's blocks (congestion and
   port CSR), both in the dragonfly build. The partition comes from one
   synthesis of the radix-16 tile with its units kept, run by hand with the

@@ -109,8 +109,10 @@ requirements' figures.
 | The same with the link held down, and with the neighbor resuming in mid-drain | 320 cycles | 263 to 274 cycles at radix 4, 265 and 271 at radix 16 | `make test` (`stuck_link_down`, `stuck_resume`) |
 | Stuck output, worst change of the other outputs' rate over 10,000 cycles | at most 5% | 0.3% at radix 4, 0.7% at radix 16, 0.7% at radix 64 in both builds. With the link held down 0.6% at radix 4 and 1.8% at radix 16 | `make test`, `make accept` (`stuck_output`) |
 | Stuck output at radix 64, first discard after the last credit | 320 cycles | 266 cycles dragonfly, 267 Clos, seen at `irq_o` | `make accept` (`stuck_output`) |
+| The same with the link held down, radix 64 | 320 cycles, other outputs within 5% | 258 cycles and 0.8% dragonfly, 264 cycles and 0.8% Clos | `make accept` (`stuck_link_down`) |
 | Route around congestion, traffic for the slow group with adaptivity on against off | at least 2 times | 4.97 times at radix 4, 28.0 times at radix 16 (dragonfly) | `make test` (`adaptive_detour`) |
 | The same at radix 64, one of 32 global ports credited at a quarter of line rate | at least 2 times | 116 times (29.08 against 0.25 flits a cycle, dragonfly) | `make accept` (`adaptive_detour`) |
+| All 63 other inputs converging on one output at radix 64, 4,000 cycles after 1,000 of warm-up | every packet delivered, no input starved (testbench floor of half the fair share, 31 flits, and at most 4,608 cycles between packets of one input) | output busy every cycle. Least-served input 42 flits dragonfly, 31 Clos (exactly at the floor). Longest gap 881 cycles dragonfly, 2,080 Clos | `make accept` (`hotspot`) |
 | Clos up-port load at full load, worst 1,000-cycle slice against the fair share | within the testbench's 40% | 3% at radix 4, 4% at radix 16 | `make test` (`up_balance`) |
 | Port ready again after a link-down under full load | none set (testbench bound 8 cycles) | 3 cycles after `link_up_i` falls, no good packet lost | `make test` (`link_flap`) |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
@@ -155,6 +157,10 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   down the link of one port at a time, so the link-down class reaches about
   1 packet in 780 (166 and 164 of about 128,000), not 1 in 500. The other
   seven classes are drawn at 1 in 500.
+- At radix 64 the Clos `hotspot` passes with no margin on one input, which
+  got 31 flits in the window, exactly the testbench's floor of half the fair
+  share (the dragonfly's least-served input got 42). Only seed 1 has run, so
+  another seed may fall below the floor.
 - Design review R4-4 is fixed only in part. A residue above 184 slots at the
   downstream holds back the reserves at the end of the pay order, and a
   packet kept in the tx queue for such a VC stops every VC of the port until
@@ -201,13 +207,13 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   configuration has reached 50 seeds.
 - `make accept` has run in part on this tree, each run from the binary of
   its build with the runner's command line: `throughput` (dragonfly),
-  `bad_neighbor` and `stuck_output` in both builds, and `adaptive_detour`,
-  all passing. Clos `throughput`, `latency`, `faults` and
-  `bad_neighbor_links_up` and dragonfly `latency` last passed on an earlier
-  tree of the credit advertisement, and both `throughput_1vc` figures predate
-  it. `up_balance`, `hotspot`, `stuck_link_down`, `stuck_resume`,
-  `single_9`, `random` and dragonfly `faults` and `bad_neighbor_links_up` have
-  not run at radix 64 on this tree.
+  `bad_neighbor`, `stuck_output`, `stuck_link_down` and `hotspot` in both
+  builds, and `adaptive_detour`, all passing. Clos `throughput`, `latency`,
+  `faults` and `bad_neighbor_links_up` and dragonfly `latency` last passed on
+  an earlier tree of the credit advertisement, and both `throughput_1vc`
+  figures predate it. `up_balance`, `stuck_resume`, `single_9`, `random` and
+  dragonfly `faults` and `bad_neighbor_links_up` have not run at radix 64 on
+  this tree.
 - `make pnr` has laid out two of the radix-16 tile's blocks (congestion and
   port CSR), both in the dragonfly build. The partition comes from one
   synthesis of the radix-16 tile with its units kept, run by hand with the

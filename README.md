@@ -102,7 +102,7 @@ requirements' figures.
 | Figure | Target | Measured | Where |
 | --- | --- | --- | --- |
 | Zero-load latency, header in to header out, 1 / 5 / 9 flits | at most 24 cycles | 17 / 17 / 20 cycles at radix 4 and 16, both builds, and at radix 64 in both builds on an earlier tree | `make test` and `make accept` (`latency`) |
-| Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 95.1% dragonfly. Clos 98.2% on an earlier tree | `make accept` (`throughput`) |
+| Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 95.1% dragonfly, 98.2% Clos | `make accept` (`throughput`) |
 | The same with all traffic on one VC | reported | 91.3% in both builds, before the credit advertisement | `make accept` (`throughput_1vc`) |
 | Bad neighbor at radix 64, 1 packet in 500 damaged in each class under full load | no good packet lost, every bad packet counted once | no good packet lost and every counter exact in both builds (dragonfly 126,537 and Clos 126,484 packets delivered, 166 and 164 link-downs mid-packet, 229 to 279 packets in each other class) | `make accept` (`bad_neighbor`) |
 | Stuck output, first discard after the last credit | timeout + 64 = 320 cycles | 269 and 274 cycles at radix 4, 293 at radix 16, seen at `irq_o` | `make test` (`stuck_output`) |
@@ -110,10 +110,11 @@ requirements' figures.
 | Stuck output, worst change of the other outputs' rate over 10,000 cycles | at most 5% | 0.3% at radix 4, 0.7% at radix 16, 0.7% at radix 64 in both builds. With the link held down 0.6% at radix 4 and 1.8% at radix 16 | `make test`, `make accept` (`stuck_output`) |
 | Stuck output at radix 64, first discard after the last credit | 320 cycles | 266 cycles dragonfly, 267 Clos, seen at `irq_o` | `make accept` (`stuck_output`) |
 | The same with the link held down, radix 64 | 320 cycles, other outputs within 5% | 258 cycles and 0.8% dragonfly, 264 cycles and 0.8% Clos | `make accept` (`stuck_link_down`) |
+| The same with the neighbor resuming in mid-drain, radix 64 | 320 cycles | 266 cycles dragonfly, 267 Clos | `make accept` (`stuck_resume`) |
 | Route around congestion, traffic for the slow group with adaptivity on against off | at least 2 times | 4.97 times at radix 4, 28.0 times at radix 16 (dragonfly) | `make test` (`adaptive_detour`) |
 | The same at radix 64, one of 32 global ports credited at a quarter of line rate | at least 2 times | 116 times (29.08 against 0.25 flits a cycle, dragonfly) | `make accept` (`adaptive_detour`) |
 | All 63 other inputs converging on one output at radix 64, 4,000 cycles after 1,000 of warm-up | every packet delivered, no input starved (testbench floor of half the fair share, 31 flits, and at most 4,608 cycles between packets of one input) | output busy every cycle. Least-served input 42 flits dragonfly, 31 Clos (exactly at the floor). Longest gap 881 cycles dragonfly, 2,080 Clos | `make accept` (`hotspot`) |
-| Clos up-port load at full load, worst 1,000-cycle slice against the fair share | within the testbench's 40% | 3% at radix 4, 4% at radix 16 | `make test` (`up_balance`) |
+| Clos up-port load at full load, worst 1,000-cycle slice against the fair share | within the testbench's 40% | 3% at radix 4, 4% at radix 16 and 64 | `make test` and `make accept` (`up_balance`) |
 | Port ready again after a link-down under full load | none set (testbench bound 8 cycles) | 3 cycles after `link_up_i` falls, no good packet lost | `make test` (`link_flap`) |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
@@ -145,9 +146,9 @@ The formal tasks run at radix 4 with these depths and reductions:
 On this tree the radix-64 builds of `make accept` took 10 minutes
 (dragonfly, 3 jobs) and 22 minutes (Clos, 2 jobs, 1,070 CPU seconds) with the
 shared compiler cache, on a machine with a load of 17 to 25. No process
-of either build went above 1.13 GB resident. The runs simulated 78 to 101
-cycles per CPU second on one core at that load, and took 11 to 32 minutes
-each.
+of either build went above 1.13 GB resident. The runs simulated 78 to 116
+cycles per CPU second on one core at that load, and took 5 to 32 minutes
+each (3 to 14 minutes of CPU time).
 
 ## Known issues
 
@@ -206,14 +207,14 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   seeds each, no failure), predate the link session change. No radix-16
   configuration has reached 50 seeds.
 - `make accept` has run in part on this tree, each run from the binary of
-  its build with the runner's command line: `throughput` (dragonfly),
-  `bad_neighbor`, `stuck_output`, `stuck_link_down` and `hotspot` in both
-  builds, and `adaptive_detour`, all passing. Clos `throughput`, `latency`,
-  `faults` and `bad_neighbor_links_up` and dragonfly `latency` last passed on
-  an earlier tree of the credit advertisement, and both `throughput_1vc`
-  figures predate it. `up_balance`, `stuck_resume`, `single_9`, `random` and
-  dragonfly `faults` and `bad_neighbor_links_up` have not run at radix 64 on
-  this tree.
+  its build with the runner's command line: `throughput`,
+  `bad_neighbor`, `stuck_output`, `stuck_link_down`, `stuck_resume` and
+  `hotspot` in both builds, and `adaptive_detour` and `up_balance`, all
+  passing. `latency` in both builds and Clos `faults` and
+  `bad_neighbor_links_up` last passed on an earlier tree of the credit
+  advertisement, and both `throughput_1vc` figures predate it. `single_9`,
+  `random` and dragonfly `faults` and `bad_neighbor_links_up` have not run
+  at radix 64 on this tree.
 - `make pnr` has laid out two of the radix-16 tile's blocks (congestion and
   port CSR), both in the dragonfly build. The partition comes from one
   synthesis of the radix-16 tile with its units kept, run by hand with the

@@ -490,7 +490,50 @@ module okr_ingress
   // Empty buffer and every owed credit paid, so the counts have nothing left to hold.
   logic settled;
   assign settled = session_now && ibuf_empty_i && u_credit.owed_q == '0;
+
+  // CREDIT CONSERVATION
+  // The upstream's count of a VC as seen at the pins: the advertisement at the start, one
+  // more for every flit that found a slot and one less for every credit returned. In a
+  // session it must equal the accounting's count, less its frees not yet applied, plus the
+  // credits still on their way back.
+  localparam int unsigned UpW = 10;
+
+  logic [NumVcs-1:0][UpW-1:0] upstream_q;
+  logic [NumVcs-1:0][UpW-1:0] returning;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        upstream_q[v] <= UpW'(VcReserve) + ((v == 0) ? UpW'(SharedSlots) : '0);
+      end
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (!session_now) begin
+          upstream_q[v] <= UpW'(VcReserve) + ((v == 0) ? UpW'(SharedSlots) : '0);
+        end else begin
+          upstream_q[v] <= upstream_q[v]
+              + UpW'(active && slot_avail[rx_vc_q] && rx_vc_q == VcW'(v))
+              - ((rx_credit_o.valid && rx_credit_o.vc == VcW'(v)) ? UpW'(rx_credit_o.count) : '0);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      returning[v] = UpW'(u_acct.used_q[v])
+          - UpW'(u_acct.free_q[0].valid && u_acct.free_q[0].vc == VcW'(v))
+          - UpW'(u_acct.free_q[1].valid && u_acct.free_q[1].vc == VcW'(v))
+          + UpW'(u_credit.pending_q[v])
+          + UpW'(u_credit.drop_q.valid && u_credit.drop_q.vc == VcW'(v))
+          + ((rx_credit_o.valid && rx_credit_o.vc == VcW'(v)) ? UpW'(rx_credit_o.count) : '0);
+    end
+  end
 `endif
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_conservation
+    `OKR_ASSERT(credit_conserved_a, session_q && session_now |-> upstream_q[v] == returning[v])
+  end
 
   `OKR_ASSERT(write_in_session_a, wr_o.valid |-> session_now)
   `OKR_ASSERT(no_credit_outside_session_a, rx_credit_o.valid |-> rx_session_o)

@@ -267,6 +267,34 @@ module okr_rx_credit
               session_i && !load_q && !start_i |-> held_back == owed_total)
   `OKR_ASSERT(residue_frees_in_session_a,
               session_i && !start_i |-> 32'(residue_frees) <= 32'(residue_count_i))
+
+  // OWED CREDIT CONSERVATION
+  // Per VC, the owed credits paid so far in the session and those still owed make up the
+  // advertisement, so no owed credit is paid twice or lost.
+  logic [NumVcs-1:0][OwedW-1:0] paid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      paid_q <= '0;
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (!session_i) begin
+          paid_q[v] <= '0;
+        end else if (pay_o.valid && pay_o.vc == VcW'(v)) begin
+          paid_q[v] <= paid_q[v] + OwedW'(pay_o.count);
+        end
+      end
+    end
+  end
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_owed_checks
+    `OKR_ASSERT(owed_conserved_a,
+                session_i |-> (OwedW + 1)'(owed_q[v]) + (OwedW + 1)'(paid_q[v])
+                              + ((pay_o.valid && pay_o.vc == VcW'(v)) ? (OwedW + 1)'(pay_o.count) : '0)
+                              == (OwedW + 1)'(owed_at_start(
+                    v
+                )))
+  end
 `endif
 
 endmodule

@@ -1,6 +1,7 @@
 // Input buffer of one port, from the ingress writes to the row bus.
 module okr_inbuf #(
-    parameter int unsigned NumCols = 8
+    parameter int unsigned NumCols = 8,
+    parameter int unsigned Slots   = okr_pkg::IbufSlots  // smaller only in formal proofs
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -29,7 +30,10 @@ module okr_inbuf #(
   localparam int unsigned ColIdxW = $clog2(NumCols);
   localparam int unsigned QueueCount = NumVcs * NumCols;
   localparam int unsigned QueueIdxW = VcW + ColIdxW;
-  localparam int unsigned BankCountW = $clog2(BankSlots + 1);
+  localparam int unsigned BankSize = Slots / IbufBanks;
+  localparam int unsigned BankSizeW = $clog2(BankSize);
+  localparam int unsigned SlotIdxW = BankW + BankSizeW;  // slot number bits, zero above
+  localparam int unsigned BankCountW = $clog2(BankSize + 1);
   localparam int unsigned ChainW = 2 * SlotW + LenW;
   localparam int unsigned ClosedDepth = 8;
   localparam int unsigned ClosedCountW = $clog2(ClosedDepth + 1);
@@ -46,14 +50,14 @@ module okr_inbuf #(
   logic read_go;
   logic yield;
 
-  assign rd_bank = rd_slot[SlotW-1-:BankW];
+  assign rd_bank = rd_slot[SlotIdxW-1-:BankW];
   assign read_go = rd_valid && !yield;
 
   // WRITE BANK CHOICE
   // The write avoids the bank of the read register. If no other bank has a free slot,
   // the write takes the read's bank and the read waits a cycle.
   logic [IbufBanks-1:0][BankCountW-1:0] bank_free_count;
-  logic [IbufBanks-1:0][BankIdxW-1:0] bank_free_idx;
+  logic [IbufBanks-1:0][BankSizeW-1:0] bank_free_idx;
   logic [IbufBanks-1:0] bank_has_free;
   logic [IbufBanks-1:0] bank_candidate;
   logic [BankW-1:0] wr_bank;
@@ -84,7 +88,7 @@ module okr_inbuf #(
 
   assign yield   = wr_i.valid && rd_valid && (bank_candidate == '0);
   assign alloc   = wr_i.valid && bank_has_free[wr_bank];
-  assign wr_slot = {wr_bank, bank_free_idx[wr_bank]};
+  assign wr_slot = SlotW'({wr_bank, bank_free_idx[wr_bank]});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,13 +109,13 @@ module okr_inbuf #(
     assign bank_re = read_go && rd_bank == BankW'(b);
 
     okr_ram_1rw #(
-        .Depth(BankSlots),
+        .Depth(BankSize),
         .Width(FlitW)
     ) u_ram (
         .clk_i  (clk_i),
         .req_i  (bank_we || bank_re),
         .we_i   (bank_we),
-        .addr_i (bank_we ? wr_slot[BankIdxW-1:0] : rd_slot[BankIdxW-1:0]),
+        .addr_i (bank_we ? wr_slot[BankSizeW-1:0] : rd_slot[BankSizeW-1:0]),
         .wdata_i(wr_i.data),
         .rdata_o(bank_rdata[b])
     );
@@ -126,7 +130,7 @@ module okr_inbuf #(
   logic [1:0][SlotW-1:0] free_slot;
   logic [1:0] free_ok;
   logic [1:0] double_free;
-  logic [IbufSlots-1:0] owned_q;
+  logic [Slots-1:0] owned_q;
 
   logic out_valid_q;
   logic [SlotW-1:0] out_slot_q;
@@ -140,9 +144,9 @@ module okr_inbuf #(
   assign free_req[1] = walk_valid;
   assign free_slot[1] = walk_slot;
 
-  assign free_ok[0] = free_req[0] && owned_q[free_slot[0]];
-  assign free_ok[1] = free_req[1] && owned_q[free_slot[1]]
-      && !(free_req[0] && free_slot[0] == free_slot[1]);
+  assign free_ok[0] = free_req[0] && owned_q[free_slot[0][SlotIdxW-1:0]];
+  assign free_ok[1] = free_req[1] && owned_q[free_slot[1][SlotIdxW-1:0]]
+      && !(free_req[0] && free_slot[0][SlotIdxW-1:0] == free_slot[1][SlotIdxW-1:0]);
   assign double_free = free_req & ~free_ok;
 
   assign free_o[0].valid = free_ok[0];
@@ -153,17 +157,17 @@ module okr_inbuf #(
   // FREE LISTS
   for (genvar b = 0; b < IbufBanks; b++) begin : gen_free_list
     logic [1:0] push;
-    logic [1:0][BankIdxW-1:0] push_idx;
+    logic [1:0][BankSizeW-1:0] push_idx;
 
     always_comb begin
       for (int k = 0; k < 2; k++) begin
-        push[k]     = free_ok[k] && free_slot[k][SlotW-1-:BankW] == BankW'(b);
-        push_idx[k] = free_slot[k][BankIdxW-1:0];
+        push[k]     = free_ok[k] && free_slot[k][SlotIdxW-1-:BankW] == BankW'(b);
+        push_idx[k] = free_slot[k][BankSizeW-1:0];
       end
     end
 
     okr_free_list #(
-        .Depth(BankSlots)
+        .Depth(BankSize)
     ) u_free_list (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
@@ -177,24 +181,24 @@ module okr_inbuf #(
 
   // OWNERSHIP
   logic double_alloc;
-  logic [IbufSlots-1:0] kept;  // owned after this cycle's frees
-  logic [IbufSlots-1:0] owned_d;
+  logic [Slots-1:0] kept;  // owned after this cycle's frees
+  logic [Slots-1:0] owned_d;
   logic [OccW-1:0] occupancy_q;
   logic [OccW-1:0] occupancy_kept;
   logic [OccW-1:0] free_count;
 
-  assign double_alloc = alloc && owned_q[wr_slot];
+  assign double_alloc = alloc && owned_q[wr_slot[SlotIdxW-1:0]];
 
   always_comb begin
     kept = owned_q;
     for (int k = 0; k < 2; k++) begin
       if (free_ok[k]) begin
-        kept[free_slot[k]] = 1'b0;
+        kept[free_slot[k][SlotIdxW-1:0]] = 1'b0;
       end
     end
     owned_d = kept;
     if (alloc) begin
-      owned_d[wr_slot] = 1'b1;
+      owned_d[wr_slot[SlotIdxW-1:0]] = 1'b1;
     end
     occupancy_kept = occupancy_q - OccW'(free_ok[0]) - OccW'(free_ok[1]);
   end
@@ -213,12 +217,12 @@ module okr_inbuf #(
   // The slots held when a session starts are its residue. The copy is taken after the
   // start cycle's frees, and nothing is written in that cycle, because no VC has a slot by
   // the counts.
-  logic [IbufSlots-1:0] residue_q;
-  logic [OccW-1:0] residue_count_q;
+  logic [Slots-1:0] residue_q;
+  logic [ OccW-1:0] residue_count_q;
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      free_residue_o[k] = free_ok[k] && residue_q[free_slot[k]];
+      free_residue_o[k] = free_ok[k] && residue_q[free_slot[k][SlotIdxW-1:0]];
     end
   end
 
@@ -232,7 +236,7 @@ module okr_inbuf #(
     end else begin
       for (int k = 0; k < 2; k++) begin
         if (free_ok[k]) begin
-          residue_q[free_slot[k]] <= 1'b0;
+          residue_q[free_slot[k][SlotIdxW-1:0]] <= 1'b0;
         end
       end
       residue_count_q <= residue_count_q - OccW'(free_residue_o[0]) - OccW'(free_residue_o[1]);
@@ -404,27 +408,27 @@ module okr_inbuf #(
   // NEXT POINTERS AND LAST MARKS
   // Three writers never share a slot: the open chain's tail, a queue's tail and a
   // garbage list's tail.
-  logic [SlotW-1:0] next_q[IbufSlots];
-  logic [IbufSlots-1:0] last_q;
+  logic [SlotW-1:0] next_q [Slots];
+  logic [Slots-1:0] last_q;
 
   always_ff @(posedge clk_i) begin
     if (chain_link) begin
-      next_q[open_tail_q[wr_i.vc]] <= wr_slot;
+      next_q[open_tail_q[wr_i.vc][SlotIdxW-1:0]] <= wr_slot;
     end
     if (sched_link_valid) begin
-      next_q[sched_link_slot] <= sched_link_next;
+      next_q[sched_link_slot[SlotIdxW-1:0]] <= sched_link_next;
     end
     if (walk_link_valid) begin
-      next_q[walk_link_slot] <= walk_link_next;
+      next_q[walk_link_slot[SlotIdxW-1:0]] <= walk_link_next;
     end
     if (alloc) begin
-      last_q[wr_slot] <= wr_i.last;
+      last_q[wr_slot[SlotIdxW-1:0]] <= wr_i.last;
     end
   end
 
-  assign rd_next   = next_q[rd_slot];
-  assign rd_last   = last_q[rd_slot];
-  assign walk_next = next_q[walk_slot];
+  assign rd_next   = next_q[rd_slot[SlotIdxW-1:0]];
+  assign rd_last   = last_q[rd_slot[SlotIdxW-1:0]];
+  assign walk_next = next_q[walk_slot[SlotIdxW-1:0]];
 
   // DESCRIPTORS
   // Written at release and read with the header. Later flits of the packet take the
@@ -437,15 +441,15 @@ module okr_inbuf #(
   assign desc_re = read_go && rd_first;
 
   okr_ram_1r1w #(
-      .Depth(IbufSlots),
+      .Depth(Slots),
       .Width(DescW)
   ) u_desc (
       .clk_i  (clk_i),
       .we_i   (rel_i.valid),
-      .waddr_i(rel_head),
+      .waddr_i(rel_head[SlotIdxW-1:0]),
       .wdata_i({rel_i.desc, rel_i.vc}),
       .re_i   (desc_re),
-      .raddr_i(rd_slot),
+      .raddr_i(rd_slot[SlotIdxW-1:0]),
       .rdata_o(desc_rdata)
   );
 
@@ -501,8 +505,8 @@ module okr_inbuf #(
   // so the switch ranks it as old rather than young.
   localparam int unsigned EpochW = 2;
 
-  logic [ IbufSlots-1:0][EpochW-1:0] slot_epoch_q;
-  logic [ IbufSlots-1:0]             slot_old_q;
+  logic [     Slots-1:0][EpochW-1:0] slot_epoch_q;
+  logic [     Slots-1:0]             slot_old_q;
   logic [QueueCount-1:0]             cur_old_q;
   logic                              rel_old;
   logic                              out_old;
@@ -519,7 +523,7 @@ module okr_inbuf #(
       slot_old_q   <= '0;
       cur_old_q    <= '0;
     end else begin
-      for (int s = 0; s < IbufSlots; s++) begin
+      for (int s = 0; s < Slots; s++) begin
         if (rel_i.valid && (rel_head == SlotW'(s))) begin
           slot_epoch_q[s] <= rel_i.desc.arrival[TimeW-1-:EpochW];
           slot_old_q[s]   <= rel_old;
@@ -529,7 +533,7 @@ module okr_inbuf #(
       end
       for (int q = 0; q < QueueCount; q++) begin
         if (out_valid_q && out_first_q && (out_queue_q == QueueIdxW'(q))) begin
-          cur_old_q[q] <= slot_old_q[out_slot_q];
+          cur_old_q[q] <= slot_old_q[out_slot_q[SlotIdxW-1:0]];
         end else if (now_epoch - cur_arrival_q[q][TimeW-1-:EpochW] == EpochW'(3)) begin
           cur_old_q[q] <= 1'b1;
         end
@@ -537,7 +541,7 @@ module okr_inbuf #(
     end
   end
 
-  assign out_old = out_first_q ? slot_old_q[out_slot_q] : cur_old_q[out_queue_q];
+  assign out_old = out_first_q ? slot_old_q[out_slot_q[SlotIdxW-1:0]] : cur_old_q[out_queue_q];
 
   // ROW BUS REGISTER
   logic row_valid_q;
@@ -564,7 +568,7 @@ module okr_inbuf #(
 
   always_ff @(posedge clk_i) begin
     if (out_valid_q) begin
-      row_data_q <= bank_rdata[out_slot_q[SlotW-1-:BankW]];
+      row_data_q <= bank_rdata[out_slot_q[SlotIdxW-1-:BankW]];
     end
   end
 
@@ -656,13 +660,17 @@ module okr_inbuf #(
   assign unused_cfg = ^cfg_i;
 
   // ASSERTIONS
+  if (Slots != IbufBanks * (1 << BankSizeW) || SlotIdxW > SlotW) begin : gen_slots_check
+    $error("okr_inbuf: Slots must be a power of two from 8 to 256");
+  end
+
   // Ownership
-  `OKR_ASSERT(alloc_unowned_a, alloc |-> !owned_q[wr_slot])
-  `OKR_ASSERT(free_read_owned_a, free_req[0] |-> owned_q[free_slot[0]])
-  `OKR_ASSERT(free_walk_owned_a, free_req[1] |-> owned_q[free_slot[1]])
+  `OKR_ASSERT(alloc_unowned_a, alloc |-> !owned_q[wr_slot[SlotIdxW-1:0]])
+  `OKR_ASSERT(free_read_owned_a, free_req[0] |-> owned_q[free_slot[0][SlotIdxW-1:0]])
+  `OKR_ASSERT(free_walk_owned_a, free_req[1] |-> owned_q[free_slot[1][SlotIdxW-1:0]])
   `OKR_ASSERT(free_distinct_a, free_req == 2'b11 |-> free_slot[0] != free_slot[1])
-  `OKR_ASSERT(read_owned_a, read_go |-> owned_q[rd_slot])
-  `OKR_ASSERT(occupancy_sum_a, 32'(occupancy_q) + 32'(free_count) == IbufSlots)
+  `OKR_ASSERT(read_owned_a, read_go |-> owned_q[rd_slot[SlotIdxW-1:0]])
+  `OKR_ASSERT(occupancy_sum_a, 32'(occupancy_q) + 32'(free_count) == Slots)
   `OKR_ASSERT(occupancy_bitmap_a, 32'(occupancy_q) == $countones(owned_q))
 
   // Residue

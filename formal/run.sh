@@ -16,9 +16,11 @@ run_task() {
     local dir="$out/${name}_${task}"
     rm -rf "$dir"
     start=$(date +%s)
-    (cd "$here" && timeout "$limit" sby -f "$sby" "$task" -d "$dir" > "$dir.log" 2>&1)
+    (cd "$here" && timeout "$limit" python3 cpu_time.py "$dir.cpu" \
+      sby -f "$sby" "$task" -d "$dir" > "$dir.log" 2>&1)
     rc=$?
     secs=$(( $(date +%s) - start ))
+    cpu=$(awk 'NF == 2 && $1 ~ /^[0-9.]+$/ {printf "%d", $1 + $2}' "$dir.cpu" 2>/dev/null)
     result=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
     engine=$(grep -o 'engine_0 ([^)]*)' "$dir.log" | head -n 1 | sed 's/engine_0 (\(.*\))/\1/')
     mode=$(awk -v t="$task" '
@@ -42,11 +44,12 @@ run_task() {
     else
       line="FAILED (${result:-no status}, see $dir.log)"
     fi
-    printf '%-28s %-60s %5d s\n' "$name:$task" "$line" "$secs" > "$dir.result"
+    printf '%-28s %-60s %5d s %6s s cpu\n' "$name:$task" "$line" "$secs" "${cpu:-?}" > "$dir.result"
 }
 
 # Tasks run side by side, and their lines are printed in file order.
 results=()
+begin=$(date +%s)
 for sby in "$here"/*.sby; do
   name=$(basename "$sby" .sby)
   tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$sby" | grep -v '^\[' | awk 'NF {print $1}')
@@ -54,7 +57,7 @@ for sby in "$here"/*.sby; do
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
       wait -n
     done
-    rm -f "$out/${name}_${task}.result"
+    rm -f "$out/${name}_${task}.result" "$out/${name}_${task}.cpu"
     run_task "$sby" "$name" "$task" &
     results+=("$out/${name}_${task}.result")
   done
@@ -71,4 +74,6 @@ for result in "${results[@]}"; do
   fi
 done
 
+total=$(for result in "${results[@]}"; do cat "${result%.result}.cpu" 2>/dev/null; done | awk 'NF == 2 && $1 ~ /^[0-9.]+$/ {t += $1 + $2} END {printf "%d", t}')
+echo "formal: $(( $(date +%s) - begin )) s wall, ${total:-?} s cpu, $jobs tasks at once"
 exit $status

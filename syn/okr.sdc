@@ -62,10 +62,21 @@ okr_delay input $input_min 1250 {credits_used_i col_occupancy_i}
 okr_delay output -10 1250 {levels_o}
 okr_delay output -10 1250 {credits_used_o col_occupancy_o tx_session_o tx_discard_busy_o drain_o}
 okr_delay input $input_min 1250 {events_i err_i status_i tbl_rd_valid_i tbl_rd_data_i}
-okr_delay input $input_min 1250 {head_valid_i head_side_i head_key_i grant_i grant_vc_i}
-okr_delay output -10 1250 {head_valid_o head_side_o head_key_o grant_o grant_vc_o col_grant_o}
 okr_delay output -10 1250 {credit_o flit_o}
 okr_delay output -10 1250 {cfg_o tbl_wr_o tbl_rd_o}
+
+# SWITCH ALLOCATOR
+# The allocator's path from the row buffers' heads to the grants is about 35 levels,
+# so these ports are budgeted by what lies on each side. The heads leave the head
+# registers of the row buffer with no logic after them, which leaves a clock-to-output
+# and the wire across the switch (300 ps). A grant passes the row buffer's VC decode
+# and head select, about 10 levels, before its registers (600 ps). The column grants
+# go straight into the crossbar's select registers.
+okr_delay input $input_min 300 {head_valid_i head_side_i head_key_i}
+okr_delay output -10 2200 {head_valid_o head_side_o head_key_o}
+okr_delay output -10 600 {grant_o grant_vc_o}
+okr_delay input $input_min 1900 {grant_i grant_vc_i}
+okr_delay output -10 300 {col_grant_o}
 
 # The timestamp and the port configuration come straight from registers of the
 # tile, so only a clock-to-output and the wire across the tile remain.

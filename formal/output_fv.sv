@@ -1,0 +1,94 @@
+// Formal harness: the output port drives its tx credit unit as the tx credit proofs assume.
+module okr_output_fv
+  import okr_pkg::*;
+(
+    input logic                                clk_i,
+    input int_flit_t    [MaxRows-1:0]          col_i,
+    input link_credit_t                        tx_credit_i,
+    input logic                                link_up_i,
+    input port_cfg_t                           cfg_i,
+    input glob_cfg_t                           gcfg_i
+);
+
+  localparam int unsigned NumRows = 2;
+
+  // RESET
+  // The initial value is formal-only. It holds reset in the first cycle and never again.
+  logic started_q = 1'b0;
+  logic rst_ni;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  assign rst_ni = started_q;
+
+  // DESIGN
+  vc_credit_t   [MaxRows-1:0] col_credit;
+  link_flit_t                 tx_flit;
+  logic         [   OccW-1:0] credits_used;
+  logic         [        9:0] col_occupancy;
+  logic                       tx_session;
+  logic                       tx_discard_busy;
+  logic         [ NumVcs-1:0] drain;
+  port_events_t               events;
+  err_rec_t                   err;
+
+  okr_output #(
+      .Build  (BuildDragonfly),
+      .NumRows(NumRows)
+  ) u_dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .col_i            (col_i),
+      .col_credit_o     (col_credit),
+      .tx_flit_o        (tx_flit),
+      .tx_credit_i      (tx_credit_i),
+      .link_up_i        (link_up_i),
+      .cfg_i            (cfg_i),
+      .gcfg_i           (gcfg_i),
+      .credits_used_o   (credits_used),
+      .col_occupancy_o  (col_occupancy),
+      .tx_session_o     (tx_session),
+      .tx_discard_busy_o(tx_discard_busy),
+      .drain_o          (drain),
+      .events_o         (events),
+      .err_o            (err)
+  );
+
+  // SESSION GLUE OF THE TX CREDIT PROOFS
+  // The link is seen one cycle late, credits reload in the first cycle it is seen up, and
+  // returns and starts are taken from the next cycle on. Starts come one at a time and only
+  // then. The raw credit input and the pool sizes go straight to the unit.
+  logic link_up_q;
+  logic session_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_up_q <= 1'b0;
+      session_q <= 1'b0;
+    end else begin
+      link_up_q <= link_up_i;
+      session_q <= link_up_q;
+    end
+  end
+
+  logic [NumVcs-1:0] grant;
+
+  assign grant = u_dut.u_tx_credit.start_grant_i;
+
+  accept_p:
+  assert property (@(posedge clk_i) !rst_ni
+                   || u_dut.u_tx_credit.accept_i == (link_up_q && session_q));
+  reload_p:
+  assert property (@(posedge clk_i) !rst_ni
+                   || u_dut.u_tx_credit.reload_i == (link_up_q && !session_q));
+  credit_in_p:
+  assert property (@(posedge clk_i) !rst_ni || u_dut.u_tx_credit.tx_credit_i == tx_credit_i);
+  pool_sizes_p:
+  assert property (@(posedge clk_i) !rst_ni
+                   || (u_dut.u_tx_credit.ds_reserve_i == cfg_i.ds_reserve
+                       && u_dut.u_tx_credit.ds_shared_i == cfg_i.ds_shared));
+  one_start_p: assert property (@(posedge clk_i) !rst_ni || (grant & (grant - 1'b1)) == '0);
+  start_session_p:
+  assert property (@(posedge clk_i) !rst_ni || grant == '0
+                   || (link_up_q && session_q && !cfg_i.port_reset));
+
+endmodule

@@ -316,4 +316,55 @@ module okr_tx_credit #(
   `OKR_ASSERT(reload_total_a, reload_i |=> used_sum == $past(total_expect))
   `OKR_ASSERT(load_range_a, reload_i |-> (total_expect >> OutW) == '0)
 
+  // CREDIT CONSERVATION
+  // Each VC's outstanding count rebuilt from the ports: the load at link-up, plus every start
+  // granted since, minus every return clipped at what is outstanding. A start reaches the
+  // count two cycles after its grant and a return one cycle after the pins, and a return is
+  // clipped before the start still in the register is added, because no flit of that
+  // packet can have left.
+`ifndef OKR_NO_ASSERT
+  logic         [NumVcs-1:0][SumW-1:0] cons_out_q;
+  logic         [NumVcs-1:0][SumW-1:0] cons_out_d;
+  logic         [NumVcs-1:0][OutW-1:0] cons_start_q;
+  link_credit_t                        cons_credit_q;
+  logic                                cons_excess;
+
+  always_comb begin
+    cons_excess = 1'b0;
+    for (int v = 0; v < NumVcs; v++) begin
+      logic [SumW-1:0] returned;
+      returned = '0;
+      if (accept_i && cons_credit_q.valid && cons_credit_q.count != '0 &&
+          cons_credit_q.vc == VcW'(v)) begin
+        if (SumW'(cons_credit_q.count) > cons_out_q[v]) begin
+          returned    = cons_out_q[v];
+          cons_excess = 1'b1;
+        end else begin
+          returned = SumW'(cons_credit_q.count);
+        end
+      end
+      cons_out_d[v] = cons_out_q[v] + SumW'(cons_start_q[v]) - returned;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cons_out_q    <= '0;
+      cons_start_q  <= '0;
+      cons_credit_q <= '0;
+    end else begin
+      cons_credit_q <= tx_credit_i;
+      for (int v = 0; v < NumVcs; v++) begin
+        cons_start_q[v] <= start_grant_i[v] ? OutW'(start_len_i[v]) : '0;
+      end
+      cons_out_q <= reload_i ? load_expect : cons_out_d;
+    end
+  end
+`endif
+
+  `OKR_ASSERT(excess_clipped_a, excess_o == cons_excess)
+  for (genvar v = 0; v < NumVcs; v++) begin : gen_conservation
+    `OKR_ASSERT(out_conserved_a, SumW'(out_q[v]) == cons_out_q[v])
+  end
+
 endmodule

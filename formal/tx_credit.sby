@@ -8,7 +8,7 @@ conservation_r4_s0 cons_r4s0
 
 [options]
 mode prove
-depth 8
+depth 4
 
 [engines]
 smtbmc bitwuzla

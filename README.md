@@ -72,7 +72,7 @@ The test command is `make ci`. It runs the targets below, in this order:
 | `make test` | Builds one testbench binary per configuration, with line coverage and cover points, and runs `dv/tests.list`: the router tests at radix 4 and 16, the unit testbenches of the input buffer with the ingress checker, the route unit, and the switch with the output port, and the register header check, which reads and writes every register of `sw/okr_regs.h` at the header's address. Builds and tests share one job pool |
 | `make elab` | Yosys reads the radix-64 tile, the radix-64 top with the tile as a black box, and the whole radix-4 router, and fails on latches, combinational loops, undriven or multiply driven nets and initial values |
 | `make coverage` | Merges the line coverage and cover points of the tests that passed in the last `make test` (no second build) and reports lines, branches and cover points per unit against `doc/test_plan.rst`. While the targets are missed it fails only when it cannot run |
-| `make formal` | Runs every SymbiYosys task of `formal/` side by side and prints one line each. An undecided or timed-out task fails |
+| `make formal` | Runs every SymbiYosys task of `formal/` side by side and prints one line each, with its wall and CPU seconds, then the totals. An undecided or timed-out task fails |
 | `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the committed tree and runs its one named test |
 
 Other targets, outside CI:
@@ -116,7 +116,7 @@ requirements' figures.
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
 | Deliberate test bugs caught | every mutant not waived | 30 rows are in play (M01 to M31 without the waived M16), each with one named test, and CI runs all 30. M01 to M09, M11 to M15 and M17 to M23 were killed by their named tests on the final tree. M10 survived its earlier test after the input buffer change and now names `ibuf_df/link_down`, which kills it (run on a copy). M24 is killed by `swout_df/drain_burst` and by `make formal` (`col_buf:drain_bound`) | `make mutants` |
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines and 98.5% of branches for the design, every unit at 98.7% of lines and 93.8% of branches or more, 85 of 86 cover points hit | `make coverage` |
-| Formal proofs, radix 4 | every task proved | 17 properties proved by k-induction and 3 cover checks reached, see below | `make formal` |
+| Formal proofs, radix 4 | every task proved | 19 properties proved by k-induction and 3 cover checks reached, see below. Measured task by task in this change, not in one run of the whole target | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
 | Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Other blocks not laid out yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset (499,416 cells) | `make gls_reset` |
@@ -127,8 +127,10 @@ The formal tasks run at radix 4 with these depths and reductions:
 | Task | Property | Induction depth |
 | --- | --- | --- |
 | `free_list:ownership` | the free list never hands out an owned slot, and free plus owned slots are constant (8 slots) | 3 |
-| `tx_credit:pool` (3 pool sizes) | outstanding credits beyond the reserve never exceed the shared pool, every VC loaded at link-up | 8 |
-| `tx_credit:conservation` (3 pool sizes) | outstanding equals unsent plus held downstream plus still owed plus returning, and the downstream's pool and buffer with its residue never overflow, for a downstream that owes its whole buffer at each link-up and pays only beyond its residue | 8 |
+| `inbuf:ownership` | on the whole input buffer at 16 slots, with every input free: each bank's free list holds distinct slots that are not owned, no slot is allocated while owned, free plus owned slots are 16, the occupancy counts the owned slots, and the residue is owned and counted | 2 |
+| `output:glue` | the output port drives its tx credit unit as the `tx_credit` tasks assume: reload in the first cycle the link is seen up, returns and starts accepted from the next, the raw credit input and the `DS_CREDITS` sizes passed straight through, and at most one start per cycle, only in a session out of port reset | 3 |
+| `tx_credit:pool` (3 pool sizes) | outstanding credits beyond the reserve never exceed the shared pool, every VC loaded at link-up | 4 |
+| `tx_credit:conservation` (3 pool sizes) | outstanding equals unsent plus held downstream plus still owed plus returning, and the downstream's pool and buffer with its residue never overflow, for a downstream that owes its whole buffer at each link-up and pays only beyond its residue | 4 |
 | `rx_credit:conservation` | per VC, the upstream's count equals held plus owed, paid, pending, dropped and wire credits, across sessions with any residue | 8 |
 | `rx_credit:residue` | owed credits equal the payable count plus the residue once the payable count is loaded (writes assumed to find a free slot) | 3 |
 | `rx_credit:pool` | no overrun from an upstream that keeps the same accounting, shared pool within 184, no slot free in the start cycle (traffic on 4 VCs, owed on 8) | 8 |
@@ -175,16 +177,39 @@ No test in `dv/tests.list` is marked `xfail`. The two radix-64
   take 8,000 CPU seconds, a quarter of it for the radix-16 register
   testbench alone, and every mutant is built again. On a 2-core machine the
   whole target would take well over two hours.
-- `make formal` takes about 6 minutes on 8 idle cores (estimated from the
-  task times), more than its share of the half-hour CI. The free-slot
-  property of the rx (a write legal by the counts finds a free slot) timed
-  out at 20 minutes, so `rx_credit:residue` assumes it and only the input
-  buffer's simulation assertion checks it. Credit conservation has no
-  concurrent assertion in the RTL, only the formal harnesses' properties.
-  The input buffer's ownership is proved only for one free list, because the
-  slot count of `okr_inbuf` is a package constant with no small size. The tx
-  credit proofs fix the pool sizes at three small pairs and the rx pool proof
-  drives 4 of 8 VCs, because the solvers did not finish at the reset values.
+- `make formal` is over its share of CI, which is about 3 minutes on 8
+  cores and 900 CPU seconds. We measured every task with the target's
+  script, three at a time on a machine shared with other work (load 20 to 29
+  on 8 cores). The tasks took about 1,600 CPU seconds in all. The three rx
+  credit tasks take 910 of them (`rx_credit:pool` 477 as measured before
+  this change, because here it passed the 900-second wall limit,
+  `rx_credit:conservation` 251 and `rx_credit:residue` 182), and
+  `sw_alloc:bound` takes 287. On 8 idle cores the target takes about as long
+  as `rx_credit:pool`, near 8 minutes. The tx credit tasks now prove at depth
+  4, which cut them from 189 to 128 CPU seconds. These did not help and are
+  not used: abc pdr on `rx_credit:pool`, `rx_credit:conservation` and
+  `sw_alloc:bound` (no result after 278 to 340 CPU seconds), yices on the
+  three rx credit tasks (no result after 166 to 386 CPU seconds), depth 3
+  for `rx_credit:conservation`, and a check of one freely chosen VC in it
+  (no result after 278 CPU seconds). No property was weakened or turned into
+  a bounded check.
+- The free-slot property of the rx (a write legal by the counts finds a free
+  slot) timed out at 20 minutes in an earlier change, so `rx_credit:residue`
+  assumes it and only the simulation assertions of `okr_rx_acct` and
+  `okr_inbuf` check it. It was not tried again in this change, because the
+  shared machine could not give a run of that length.
+- The input buffer's ownership is proved on the whole buffer at 16 slots.
+  That its read and walker paths never free a slot that is not owned (the
+  double-free count stays at zero) is checked only by the buffer's
+  simulation assertions, because with free inputs the proof would need the
+  invariants of the linked lists.
+- The tx credit proofs drive `okr_tx_credit` from a copy of the output
+  port's session glue, and `output:glue` proves that `okr_output` drives it
+  the same way. The start length (1 to 9 flits, within the available
+  credits) is left to the simulation assertion `start_fits_a`.
+- The tx credit proofs fix the pool sizes at three small pairs and the rx
+  pool proof drives 4 of 8 VCs, because the solvers did not finish at the
+  reset values.
 - The router's random tests keep each sink from stalling past the watchdog
   timeout, so they never drain under random traffic, because the model
   cannot predict which packets a drain takes. Drains are covered by the

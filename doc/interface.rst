@@ -315,19 +315,28 @@ VC's packets first and then for what the downstream still owes from its
 advertisement, so owed credits alone never run the timer. The timer restarts
 on every credit return on that VC, and on a return on any VC of the port
 while the VC has no credit taken by its packets outstanding,
-because such a VC waits only for the shared pool. After ``WDOG_TIMEOUT``
-cycles without progress the VC enters drain, shown in ``STATUS`` bits 15:8. A
-nonzero ``WDOG_TIMEOUT`` below 64 can drain a VC at link-up before the
-advertisement pays its reserve. While a VC drains:
+because such a VC waits only for the shared pool. While a packet kept from
+the previous session waits for its start, the timer of every other VC whose
+next packet fits its credits holds its value, because that VC is held back by
+the port and not by the downstream. The kept packet's own VC keeps its timer.
+After ``WDOG_TIMEOUT`` cycles without progress the VC enters drain, shown in
+``STATUS`` bits 15:8. A nonzero ``WDOG_TIMEOUT`` below 64 can drain a VC at
+link-up before the advertisement pays its reserve. While a VC drains:
 
 * A packet that had started is still sent, because its credits are taken.
 * Every packet of that VC that had not started is discarded whole and counted
-  once as drain.
+  once as drain. This includes a packet kept from the previous session, so the
+  other VCs of the port can start again.
 * No packet starts on that VC.
 
 Drain ends on progress as defined above, on a write of one to its bit of
 ``DRAIN_CLEAR``, at link-up and at port reset. A packet discard that is under
 way finishes at its tail.
+
+A kept packet whose VC the downstream does not pay therefore holds the port
+until its VC drains. With ``WDOG_TIMEOUT`` at 0 it holds the port until the
+downstream pays, which takes as long as the downstream keeps a residue above
+184 slots.
 
 Faults at ingress
 -----------------

@@ -381,6 +381,13 @@ start at the head of any column buffer. A credit return reaches the watchdog
 one cycle after the pins, and the VC enters drain ``WDOG_TIMEOUT`` + 2 cycles
 after the last return at the pins.
 
+While the tx queue asks for the start of a kept first flit, the watchdog holds
+the timer of every other VC whose allocator candidate fits its available
+credits. A held timer keeps its value and cannot fire. The fit test ignores the
+shared-pool waiter and the queue's hold on starts, because both come from the
+port. A VC whose candidate does not fit keeps its timer running, so a
+downstream that pays nothing still drains every VC at the timeout.
+
 In drain, the allocator turns a head that has not started into a discard and
 counts it. Once the allocator holds no packet, every column buffer discards
 whole packets of that VC in parallel, one packet start per column buffer per

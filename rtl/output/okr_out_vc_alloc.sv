@@ -22,6 +22,7 @@ module okr_out_vc_alloc #(
     input logic shared_ok_i,  // this VC may take shared credits
     output logic start_want_o,
     output logic start_short_o,  // the candidate does not fit the credits left
+    output logic start_fit_o,  // the candidate fits the credits, whatever holds its start
     output logic start_req_o,
     output logic [okr_pkg::LenW-1:0] start_len_o,
     input logic start_grant_i,
@@ -194,6 +195,7 @@ module okr_out_vc_alloc #(
   assign fits_reserve  = AvailW'(cand_len) <= reserve_i;
   assign start_want_o  = want;
   assign start_short_o = want && !fits_all;
+  assign start_fit_o   = cand_valid && active_i && !drain_i && fits_all;
   assign start_req_o   = want && (fits_reserve || (shared_ok_i && fits_all));
   assign start_len_o   = cand_len;
   assign start         = start_req_o && start_grant_i;

@@ -102,6 +102,7 @@ module okr_output #(
   logic [NumVcs-1:0]                        alloc_grant;
   logic [NumVcs-1:0]                        start_want;
   logic [NumVcs-1:0]                        start_short;
+  logic [NumVcs-1:0]                        start_fit;
   logic [NumVcs-1:0]                        shared_ok;
   logic [NumVcs-1:0]                        start_req;
   logic [NumVcs-1:0][   LenW-1:0]           start_req_len;
@@ -168,6 +169,7 @@ module okr_output #(
         .shared_ok_i     (shared_ok[v]),
         .start_want_o    (start_want[v]),
         .start_short_o   (start_short[v]),
+        .start_fit_o     (start_fit[v]),
         .start_req_o     (alloc_req[v]),
         .start_len_o     (alloc_len[v]),
         .start_grant_i   (alloc_grant[v]),
@@ -293,7 +295,11 @@ module okr_output #(
   );
 
   // WATCHDOG AND DRAIN
+  // While a first flit kept from the last session waits for its start, no other packet
+  // starts. A VC whose packet fits its credits is then held by the port and not by the
+  // downstream, so its timer holds, and only the kept flit's own VC can drain.
   logic [NumVcs-1:0] vc_busy;
+  logic [NumVcs-1:0] port_held;
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
@@ -301,6 +307,7 @@ module okr_output #(
       for (int r = 0; r < NumRows; r++) begin
         vc_busy[v] |= buf_waiting[r][v];
       end
+      port_held[v] = replay_req && (replay_vc != VcW'(v)) && start_fit[v];
     end
   end
 
@@ -313,6 +320,7 @@ module okr_output #(
       .busy_i    (vc_busy),
       .returned_i(returned),
       .taken_i   (taken),
+      .hold_i    (port_held),
       .drain_o   (drain_q)
   );
 
@@ -597,6 +605,7 @@ module okr_output #(
               rd_valid_q |-> (rd_entry[FlitW+1] == rd_first_q) && (rd_entry[FlitW] == rd_last_q))
   `OKR_ASSERT(tx_link_up_a, tx_flit_o.valid |-> link_up_i && $past(link_up_i))
   `OKR_ASSERT(replay_alone_a, replay_req |-> alloc_req == '0)
+  `OKR_ASSERT(kept_no_drain_a, replay_req |=> (drain_q & ~$past(drain_q) & $past(port_held)) == '0)
   `OKR_ASSERT_KNOWN(tx_valid_known_a, tx_flit_o.valid)
 
   `OKR_COVER(waiter_c, waiter_valid_q)

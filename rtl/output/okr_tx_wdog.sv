@@ -8,6 +8,7 @@ module okr_tx_wdog (
     input  logic [  okr_pkg::NumVcs-1:0] busy_i,      // credits taken or a packet waiting
     input  logic [  okr_pkg::NumVcs-1:0] returned_i,  // a credit came back
     input  logic [  okr_pkg::NumVcs-1:0] taken_i,     // credits of own packets outstanding
+    input  logic [  okr_pkg::NumVcs-1:0] hold_i,      // could start, but the port holds it
     output logic [  okr_pkg::NumVcs-1:0] drain_o
 );
 
@@ -27,7 +28,7 @@ module okr_tx_wdog (
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       progress[v] = returned_i[v] || ((|returned_i) && !taken_i[v]);
-      fire[v] = busy_i[v] && !progress[v] && !restart_i && !drain_q[v]
+      fire[v] = busy_i[v] && !progress[v] && !hold_i[v] && !restart_i && !drain_q[v]
                 && (timeout_i != '0) && ((timer_q[v] + 1'b1) >= timeout_i);
     end
   end
@@ -48,7 +49,7 @@ module okr_tx_wdog (
         if (!busy_i[v] || progress[v] || restart_i || drain_q[v] || fire[v]
             || (timeout_i == '0)) begin
           timer_q[v] <= '0;
-        end else begin
+        end else if (!hold_i[v]) begin
           timer_q[v] <= timer_q[v] + 1'b1;
         end
         if (release_vc[v]) begin
@@ -65,6 +66,7 @@ module okr_tx_wdog (
   for (genvar v = 0; v < NumVcs; v++) begin : gen_vc_checks
     `OKR_ASSERT(timer_bound_a, (timeout_i != '0) |-> timer_q[v] < timeout_i || $changed(timeout_i))
     `OKR_ASSERT(idle_release_a, drain_q[v] && (|returned_i) && !taken_i[v] |=> !drain_q[v])
+    `OKR_ASSERT(hold_no_drain_a, hold_i[v] && !drain_q[v] |=> !drain_q[v])
     `OKR_COVER(idle_release_c, drain_q[v] && !returned_i[v] && (|returned_i) && !taken_i[v])
   end
 

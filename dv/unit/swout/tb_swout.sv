@@ -166,7 +166,9 @@ module tb_swout #(
   // LINK SINKS
   // At link-up the sink owes the tx every credit of its buffer and pays them back in the order
   // and at the pace of its mode. A hold keeps some credits of one VC back until the test
-  // releases them, like a residue that stays in the neighbor's buffer.
+  // releases them, like a residue that stays in the neighbor's buffer. A residue count instead
+  // holds back what the neighbor's receiver would: the last credits of its pay order, which is
+  // VC 0's reserve, the reserves of VCs 1 to 7 and then VC 0's shared pool.
   typedef enum int {
     OweNow,
     OweSpread,
@@ -190,6 +192,7 @@ module tb_swout #(
   int                     owe_delay         [NumRows];
   int                     owe_hold          [NumRows];
   int                     owe_hold_vc       [NumRows];
+  int                     owe_residue       [NumRows];
   bit                     owe_random        [NumRows];
   longint                 link_up_at        [NumRows];
   bit                     force_valid       [NumRows];
@@ -363,6 +366,9 @@ module tb_swout #(
     int        owed;
     int        held;
     int        delay;
+    int        payable;
+    int        part;
+    int        paid    [NumVcs];
     owe_mode_e mode;
     mode  = owe_mode[out_row];
     delay = owe_delay[out_row];
@@ -371,9 +377,22 @@ module tb_swout #(
       delay = 1 + below(300);
     end
     link_up_at[out_row] = cyc;
+
+    // Credits a residue holds back
+    payable = NumVcs * int'(cfg_drv[out_row].ds_reserve) + int'(cfg_drv[out_row].ds_shared) -
+        owe_residue[out_row];
+    for (int v = 0; v < NumVcs; v++) paid[v] = 0;
+    for (int k = 0; k <= NumVcs; k++) begin
+      part = (k < NumVcs) ? int'(cfg_drv[out_row].ds_reserve) : int'(cfg_drv[out_row].ds_shared);
+      if (part > payable) part = payable;
+      paid[k%NumVcs] += part;
+      payable -= part;
+    end
+
     for (int v = 0; v < NumVcs; v++) begin
       owed = int'(cfg_drv[out_row].ds_reserve) + ((v == 0) ? int'(cfg_drv[out_row].ds_shared) : 0);
       held = (v == owe_hold_vc[out_row]) ? owe_hold[out_row] : 0;
+      if (owe_residue[out_row] != 0) held = owed - paid[v];
       if (held > owed) held = owed;
       sink_held[out_row][v] = held;
       for (int k = 0; k < owed - held; k++) begin
@@ -749,6 +768,7 @@ module tb_swout #(
       owe_delay[o] = 1;
       owe_hold[o] = 0;
       owe_hold_vc[o] = 0;
+      owe_residue[o] = 0;
       owe_random[o] = 1'b0;
       link_up_at[o] = -1;
       force_valid[o] = 1'b0;
@@ -2270,6 +2290,138 @@ module tb_swout #(
     if (model.partial[out_row] < 8) model.error("fewer than eight packets were cut");
   endtask
 
+  // KEPT FIRST FLIT
+  // The link falls as the first flit of a VC 7 packet enters the tx queue, so the flit waits
+  // there for a start in the next session. That session's neighbor keeps a residue of 250 slots,
+  // so it pays only 6 credits of VC 0's reserve, which the tx counts as 6 free shared credits.
+  // The 9-flit packet cannot start, while packets of VCs 0 to 6 of at most 6 flits wait behind it
+  // with the credits they need, and none of them may drain. VC 7 drains at its timeout, its
+  // packet counts once as drain, and the others are then sent.
+  task automatic test_kept_start();
+    int     out_row;
+    int     a;
+    int     b;
+    int     c;
+    int     timeout;
+    int     kept;
+    int     late;
+    int     latency;
+    int     ids         [$];
+    longint start;
+    longint aim;
+    longint up_at;
+    longint last_return;
+    longint first_tx;
+    start_test();
+    out_row = 1 % NumRows;
+    timeout = 200;
+    cfg_drv[out_row].wdog_timeout = 16'(timeout);
+    model.allow_missing[out_row] = 1'b1;
+    links_up();
+    a = input_at(2, 1);
+    b = input_at(0, 3);
+    c = input_at(3, 2);
+
+    // Column channel to pins at zero load
+    kept = inject(a, out_row, 7, 9, 0);
+    wait_delivered(kept, 500, "kept_start calibration");
+    latency = int'(model.pkts[kept].tx_cycle - model.pkts[kept].col_cycle);
+    wait_quiet(2000, "kept_start calibration");
+
+    // Link-down one cycle before the first flit would leave
+    owe_residue[out_row] = 250;
+    kept = inject(a, out_row, 7, 9, 0);
+    start = cyc;
+    while (model.pkts[kept].col_cycle < 0) begin
+      @(posedge clk);
+      if (cyc - start > 200) begin
+        model.error("VC 7 packet never reached the column buffer");
+        finish_test();
+      end
+    end
+    aim = model.pkts[kept].col_cycle + latency - 1;
+    while (cyc + 1 < aim) @(posedge clk);
+    link_drv[out_row] = 1'b0;
+    wait_cycles(4);
+    if (model.pkts[kept].tx_flits != 0)
+      model.error($sformatf("VC 7 packet %0d left before the link fell", kept));
+
+    // Packets of VCs 0 to 6 wait while the link is down
+    for (int v = 0; v < 7; v++) begin
+      ids.push_back(inject(b, out_row, v, 1 + v % 6, 0));
+      ids.push_back(inject(c, out_row, v, 6 - v % 6, 0));
+    end
+    wait_cycles(40);
+    up_at = link_up_at[out_row];
+    link_drv[out_row] = 1'b1;
+    while (link_up_at[out_row] == up_at) @(posedge clk);
+    up_at = link_up_at[out_row];
+
+    // Nothing starts before the kept packet, and only VC 7 drains
+    start = cyc;
+    while (!drain[out_row][7]) begin
+      @(negedge clk);
+      if ((drain[out_row] & 8'h7F) != 0)
+        model.error($sformatf(
+                    "drain %b while the VC 7 flit waited and the other VCs' packets fit the credits",
+                    drain[out_row]
+                    ));
+      if (last_tx[out_row] >= up_at) model.error("a packet left ahead of the kept VC 7 packet");
+      if (model.errors != 0) finish_test();
+      if (cyc - start > 4 * timeout + 1000) begin
+        model.error("the kept VC 7 packet never drained");
+        finish_test();
+      end
+    end
+    wait_cycles(2);
+    last_return = up_at;
+    for (int v = 0; v < NumVcs; v++)
+      if (model.sink[out_row].last_return[v] > last_return)
+        last_return = model.sink[out_row].last_return[v];
+    if (drain_rise[out_row][7] < last_return + timeout ||
+        drain_rise[out_row][7] > last_return + timeout + 64)
+      model.error($sformatf(
+                  "VC 7 entered drain %0d cycles after the last return, timeout %0d",
+                  drain_rise[out_row][7] - last_return,
+                  timeout
+                  ));
+
+    // The others follow, then VC 7 is paid and sends again
+    first_tx = -1;
+    foreach (ids[k]) begin
+      wait_delivered(ids[k], 2000, "kept_start");
+      if (first_tx < 0 || model.pkts[ids[k]].tx_cycle < first_tx)
+        first_tx = model.pkts[ids[k]].tx_cycle;
+    end
+    if (first_tx <= drain_rise[out_row][7])
+      model.error(
+          $sformatf(
+          "a packet left at cycle %0d, before VC 7 drained at %0d", first_tx, drain_rise[out_row][7]
+          ));
+    release_hold(out_row);
+    late = inject(a, out_row, 7, 5, 0);
+    wait_delivered(late, 2000, "kept_start after the payment");
+    wait_quiet(5000, "kept_start");
+    final_checks("kept_start");
+    for (int v = 0; v < 7; v++)
+      if (drain_rise[out_row][v] >= 0) model.error($sformatf("VC %0d entered drain", v));
+    if (model.count_of(out_row, CauseDrain) != 1)
+      model.error($sformatf(
+                  "%0d drain counts for the one kept packet", model.count_of(out_row, CauseDrain)));
+    if (model.missing[out_row] != 1 || !model.pkts[kept].missing)
+      model.error($sformatf(
+                  "%0d packets discarded, only the kept VC 7 packet %0d expected",
+                  model.missing[out_row],
+                  kept
+                  ));
+    metrics.push_back($sformatf(
+                      "METRIC kept_start vc7_drain_after_last_return=%0d limit=%0d first_tx_after_drain=%0d",
+                      drain_rise[out_row][7] - last_return,
+                      timeout + 64,
+                      first_tx - drain_rise[out_row][7]
+                      ));
+  endtask
+
   // LINK SHARE
   // Eight VCs saturate one output. Dragonfly shares the link equally by VC, Clos by the traffic
   // class weights, with a zero weight taken as one.
@@ -2509,6 +2661,7 @@ module tb_swout #(
       "link_down_sweep":   test_link_down_sweep();
       "port_reset_sweep":  test_port_reset_sweep();
       "link_down_discard": test_link_down_discard();
+      "kept_start":        test_kept_start();
       "random":            test_random(RandomPlain);
       "random_stalls":     test_random(RandomStalls);
       "random_sessions":   test_random(RandomSessions);

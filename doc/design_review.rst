@@ -340,14 +340,15 @@ not yet written.
        ``WDOG_TIMEOUT`` at 0 the port sends nothing until the residue falls
        to 184.
      - medium
-     - VC 0's reserve is now paid first, so this case restarts once 9 slots
-       are free. A residue above 184 still holds the reserves at the end of
-       the pay order (VC 7 first). While a kept first flit waits for its
-       start, the timer of every other VC whose packet fits its credits
-       holds, so only the kept VC drains. Its packet is discarded and the
-       port goes on. With ``WDOG_TIMEOUT`` at 0 the port waits for the
-       residue to fall, which the specification states as a limit.
-     - Switch and output test ``kept_start``
+     - VC 0's reserve is now paid first, and the tx counts those credits as
+       free shared credits while VC 0 holds the pool, so a kept packet of any
+       VC starts again once 9 slots are free. A residue above 247 slots still
+       stops the port. While a kept first flit waits for its start, the timer
+       of every other VC whose packet fits its credits holds, so only the
+       kept VC drains, its packet is discarded and the port goes on. With
+       ``WDOG_TIMEOUT`` at 0 the port waits for the residue to fall, which
+       the specification states as a limit.
+     - Switch and output test ``kept_start`` (a residue of 250 slots)
    * - R4-5
      - The residue at session start is 230 slots, so only 26 owed credits are
        paid and the reserves of VCs 1 to 7 are held as well, not VC 0 alone

@@ -335,8 +335,9 @@ way finishes at its tail.
 
 A kept packet whose VC the downstream does not pay therefore holds the port
 until its VC drains. With ``WDOG_TIMEOUT`` at 0 it holds the port until the
-downstream pays, which takes as long as the downstream keeps a residue above
-184 slots.
+downstream has paid credits for its whole length. By the pay order above, that
+can take as long as the downstream keeps a residue above 247 slots, because
+the first 9 credits paid free that many shared credits at the tx.
 
 Faults at ingress
 -----------------

@@ -119,7 +119,7 @@ synth:
 # configuration (syn/pnr.mk) and one SDC, and each block is run from a clean start.
 PNR_WORK   ?= $(CURDIR)/build/pnr
 PNR_BUILD  ?= dragonfly
-PNR_BLOCKS ?= port_csr congestion ingress route output inbuf switch csr
+PNR_BLOCKS ?= port_csr congestion ingress route output inbuf row_buf sw_alloc csr
 PNR_CORES  ?= 3
 PNR_FLOW    = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) DESIGN_CONFIG=syn/pnr.mk OKR_BUILD=$(PNR_BUILD)

@@ -118,7 +118,7 @@ requirements' figures.
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines and 98.5% of branches for the design, every unit at 98.7% of lines and 93.8% of branches or more, 85 of 86 cover points hit | `make coverage` |
 | Formal proofs, radix 4 | every task proved | 17 properties proved by k-induction and 3 cover checks reached, see below | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
-| Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Other blocks not laid out yet | `make pnr` |
+| Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Route: setup +13 ps (slow) and hold +10 ps (fast) after CTS, not yet routed. Other blocks not laid out yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset (499,416 cells) | `make gls_reset` |
 | Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` |
 
@@ -213,31 +213,49 @@ No test in `dv/tests.list` is marked `xfail`. The two radix-64
   macros (input buffer 58,500, switch 55,400, route 39,900, ingress 23,700,
   output 23,000, port CSR 7,200, congestion 640). The port CSR run used 60
   ps of credited sending clock tree in its minimum input delays, not the 80
-  ps now in the SDC. The route block's run failed at CTS on a path from the
-  bank select input to the busy flag output, with no budget between the
-  SDC's input and output delays (setup -155 ps, hold -100 ps). The flag is
-  now registered and the block has not been laid out again. The switch's
-  allocator (`okr_sw_alloc`, 9,523 cells) stopped at CTS with setup -1,474
-  ps: its path from the row buffers' heads to the grants (about 35 levels,
-  1,401 ps) gets no budget when the SDC gives both ports half a cycle. The
-  ingress, output, input buffer and row buffer blocks are not laid out, and
-  the input buffer must be split to stay under 40,000 cells.
-- `make gls_test` ran to the end once, on a netlist of the tree before this
-  change (516,759 cells, built unit by unit in 71 minutes and 1 GB): every
-  packet of `df2x2` `random` seed 1 arrived, but the test failed because
-  undefined constants of the Yosys netlist came up random in Verilator and
-  set the error log's lost flag. The netlist synthesis now ties them to 0,
-  and the target has not been run again. The Clos build has no gate-level
-  run.
+  ps now in the SDC. The ingress, output, input buffer, row buffer and
+  switch allocator blocks are not laid out, and the input buffer must be
+  split to stay under 40,000 cells.
+- The route block failed at CTS in an earlier run, on a path from the bank
+  select input to the busy flag output. With the flag registered, a later
+  run of `make pnr` passed CTS with setup +13 ps at the slow corner (from
+  `gcfg_i` to a table RAM) and hold +10 ps at the fast corner, once
+  hold repair had padded the inputs for a clock tree of about 245 ps. Its
+  routing had not finished when these figures were taken.
+- The switch (55,400 cells) is laid out as its row buffer and its allocator,
+  so `make pnr` lists `row_buf` and `sw_alloc` in its place. The allocator
+  (`okr_sw_alloc`, 9,523 cells) stopped at CTS with setup -1,474 ps while
+  the SDC gave its head and grant ports half a cycle each. The heads come
+  straight from the row buffer's head registers and a grant passes about 10
+  levels of the row buffer, so the SDC now gives the allocator 1,600 ps of
+  the cycle between them. We ran the flow's synthesis and floorplan steps
+  for `OKR_BLOCK=sw_alloc` by hand (`syn/pnr.mk`, outside a make target):
+  the floorplan's STA at the slow corner gives a worst setup slack of +23
+  ps, against -1,479 ps with the even split. The block has not been laid
+  out with the new budgets.
+- The same hand run for `OKR_BLOCK=ingress` gives +70 ps at `rel_o.valid`
+  and a worst of +11 ps at `disc_o.open` (from `cfg_i`) at the floorplan,
+  where an earlier unit synthesis had shown -62 ps at `rel_o.valid`. The
+  input buffer's own synthesis needs at most about 890 ps of its 1,250 ps
+  at `rel_i` and `disc_i`, so the budget can move toward the ingress if its
+  layout misses.
+- `make gls_test` ran to the end once, on a netlist of an earlier tree
+  (516,759 cells, built unit by unit in 71 minutes and 1 GB): every packet
+  of `df2x2` `random` seed 1 arrived, but the test failed because undefined
+  constants of the Yosys netlist came up random in Verilator and set the
+  error log's lost flag. The netlist synthesis now ties them to 0. A run on
+  this tree was stopped during its netlist synthesis, after 64 minutes on a
+  machine shared with other builds, so the target has not run to the end
+  since the fix. The `make gls_reset` figure above is from the 499,416-cell
+  netlist of an earlier tree and was not run again. The Clos build has no
+  gate-level run.
 - The input buffer (58,500 cells at radix 16) cannot be split into
   submodules under 40,000 cells, because most of it is its own logic, such
   as the 2,048-bit next-slot array in flops. Moving that array into a RAM
   behind a wrapper would allow it.
 - `make synth` figures are from synthesis without wire delays or clock
   uncertainty, so layout will take some of the margin, and they predate this
-  change. A synthesis of the ingress block alone at radix 16 after this
-  change gave -62 ps at `rel_o.valid` against its unit-port budget (+128 ps
-  before).
+  change.
 - The tile is far larger than the architecture's estimate of about 30,000
   cells for a radix-16 tile (209,000, see above). At radix 64 the switch
   alone is 121,000 cells, mostly sideband and head registers of the row

@@ -231,8 +231,9 @@ No test in `dv/tests.list` is marked `xfail`. The two radix-64
   the cycle between them. We ran the flow's synthesis and floorplan steps
   for `OKR_BLOCK=sw_alloc` by hand (`syn/pnr.mk`, outside a make target):
   the floorplan's STA at the slow corner gives a worst setup slack of +23
-  ps, against -1,479 ps with the even split. The block has not been laid
-  out with the new budgets.
+  ps, against -1,479 ps with the even split. The row buffer's floorplan,
+  timed with the same budgets, gives +185 ps. Neither block has been laid
+  out with them.
 - The same hand run for `OKR_BLOCK=ingress` gives +70 ps at `rel_o.valid`
   and a worst of +11 ps at `disc_o.open` (from `cfg_i`) at the floorplan,
   where an earlier unit synthesis had shown -62 ps at `rel_o.valid`. The

@@ -155,12 +155,13 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   down the link of one port at a time, so the link-down class reaches about
   1 packet in 780 (166 and 164 of about 128,000), not 1 in 500. The other
   seven classes are drawn at 1 in 500.
-- Design review R4-4 is fixed only in part. A residue above 184 slots at the
-  downstream holds back the reserves at the end of the pay order, and a
-  packet kept in the tx queue for such a VC stops every VC of the port until
-  the residue falls, or until the watchdog drains it. No test covers it, and
-  no test covers R4-3 (a nonzero `WDOG_TIMEOUT` below 64 can drain a VC at
-  link-up, which the specification states as a limit of use).
+- Design review R4-4: a packet kept in the tx queue across a link-down
+  still stops its port while the downstream keeps a residue above 247 slots.
+  The timers of the port's other VCs hold meanwhile, so only the kept VC
+  drains, at its timeout (switch and output test `kept_start`). With
+  `WDOG_TIMEOUT` at 0 the port waits for the residue to fall, which the
+  specification states as a limit. No test covers R4-3 (a nonzero
+  `WDOG_TIMEOUT` below 64 can drain a VC at link-up, also a stated limit).
 - The hotspot fix marks a packet old once it has waited 512 cycles. A packet
   whose tail arrives more than 1,023 cycles after its header (only with
   `OPEN_TIMEOUT` above 1,023 or 0) still has a wrapped stamp at release and

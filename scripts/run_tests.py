@@ -31,8 +31,14 @@ CONFIGS = {
     "regs_clos": ("tb_regs", "dv/unit/regs/regs.f", 1, 4, 4),
 }
 
-# At radix 64 the tile is compiled once, as a library shared by its 64 instances.
-TILE_LIB_CONFIGS = {"df8x8", "clos8x8"}
+# At radix 16 and 64 the tile is compiled once, as a library shared by all its instances.
+# Verilator schedules a flat radix-16 router tile by tile, so its tile code is emitted 16 times.
+TILE_LIB_CONFIGS = {"df4x4", "clos4x4", "regs_clos", "df8x8", "clos8x8"}
+
+# Rough CPU seconds of each build with coverage, so that the longest builds start first.
+BUILD_COST = {"df4x4": 700, "clos4x4": 700, "df2x2": 600, "clos2x2": 600, "swout_df": 500,
+              "swout_clos": 500, "regs_df": 500, "regs_clos": 300, "ibuf_df": 150,
+              "ibuf_clos": 150, "route_df": 80, "route_clos": 80}
 
 FLAGS = ["--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
          "--x-initial", "unique"]
@@ -121,49 +127,84 @@ def prune(obj):
                 os.remove(os.path.join(folder, name))
 
 
+# One tile library per build variant and size, shared by every testbench of that size.
+TILE_LIBS = {}
+TILE_LOCK = threading.Lock()
+
+
+def tile_library(variant, rows, cols, out, pool, make_kwargs, cover):
+    """Build the tile library of a variant and size once, and return its sources and the CPU
+    seconds it took (none for the testbenches that reuse it)."""
+    key = (variant, rows, cols)
+    with TILE_LOCK:
+        lock = TILE_LIBS.setdefault(key, {"lock": threading.Lock()})["lock"]
+    with lock:
+        entry = TILE_LIBS[key]
+        if "rtl" in entry:
+            return entry["rtl"], 0.0, 0.0
+        folder = os.path.join(out, f"tile_{'clos' if variant else 'df'}{rows}x{cols}")
+        os.makedirs(folder, exist_ok=True)
+        # The long radix-64 runs repay an optimized tile.
+        opt = "-O2" if rows * cols == 64 else "-O1"
+        token = pool.acquire()
+        try:
+            with open(os.path.join(folder, "build.log"), "w") as log:
+                rtl, verilate, cpu = tile_lib.build(folder, FLAGS, variant, rows, cols,
+                                                    make_kwargs, log, cover, timed, opt)
+        finally:
+            pool.release(token)
+        if rtl is not None:
+            entry["rtl"] = rtl
+            entry["folder"] = folder
+        return rtl, verilate, cpu
+
+
 def build(config, out, pool, coverage):
     top, filelist, variant, rows, cols = CONFIGS[config]
     obj = os.path.join(out, config)
     rtl = ["-f", "rtl/okr_common.f", "-f", "rtl/okr_router.f"]
     os.makedirs(obj, exist_ok=True)
     # The testbench's test tasks are inlined into one very large coroutine in the root class,
-    # which takes minutes to compile optimized. It is compiled without optimization, and the
-    # design and the BFMs with -O1.
+    # which takes minutes to compile optimized. It is compiled without optimization, as is the
+    # slow code that runs once at start, and the design and the BFMs with -O1.
     with open(os.path.join(obj, "opt.mk"), "w") as handle:
-        handle.write(f"OPT_FAST := -O1\nOPT_SLOW := -O1\nOPT_GLOBAL := -O1\n"
+        handle.write(f"OPT_FAST := -O1\nOPT_SLOW := -O0\nOPT_GLOBAL := -O1\n"
                      f"V{top}___024root__%.o: OPT_FAST := -O0\n"
                      f"V{top}___024root__%.o: VK_PCH_I_FAST := -include V{top}__pch.h\n")
     # Verilator runs on one token of the pool, and make then shares the pool through the
     # jobserver, its first job on that same token.
     make_kwargs = {"env": pool.make_env(), "pass_fds": (pool.read_fd, pool.write_fd)}
+    cover = (["--coverage-line", "--coverage-user", "-f", "dv/cover/cover.f",
+              "dv/cover/cover.vlt"] if coverage else [])
+    start = time.monotonic()
+    verilate = 0.0
+    cpu = 0.0
+    code = 0
+    if config in TILE_LIB_CONFIGS:
+        rtl, verilate, cpu = tile_library(variant, rows, cols, out, pool, make_kwargs, cover)
+        code = 0 if rtl is not None else 1
     token = pool.acquire()
     try:
-        start = time.monotonic()
         with open(os.path.join(obj, "build.log"), "w") as log:
-            verilate = 0.0
-            cpu = 0.0
-            code = 0
-            if config in TILE_LIB_CONFIGS:
-                rtl = tile_lib.build(obj, FLAGS, variant, rows, cols, make_kwargs, log)
-                code = 0 if rtl is not None else 1
+            if code != 0:
+                log.write("the tile library did not build\n")
             if code == 0:
                 cmd = (["verilator", "--main", "--exe", "--timing"] + FLAGS +
                        ["--Mdir", obj, "-o", "tb", "--top-module", top,
                         f"-GBuild={variant}", f"-GNumRows={rows}", f"-GNumCols={cols}"] +
-                       rtl + ["-f", filelist, "lint/verilator.vlt"])
-                if coverage:
-                    cmd += ["--coverage-line", "--coverage-user", "-f", "dv/cover/cover.f",
-                            "dv/cover/cover.vlt"]
-                code, cpu = timed(cmd, stdout=log, stderr=subprocess.STDOUT)
-                verilate = cpu
+                       rtl + ["-f", filelist, "lint/verilator.vlt"] + cover)
+                code, seconds = timed(cmd, stdout=log, stderr=subprocess.STDOUT)
+                verilate += seconds
+                cpu += seconds
             if code == 0:
-                code, cpu = timed(["make", "-C", obj, "-f", f"V{top}.mk", "-f", "opt.mk"],
-                                  stdout=log, stderr=subprocess.STDOUT, **make_kwargs)
+                code, seconds = timed(["make", "-C", obj, "-f", f"V{top}.mk", "-f", "opt.mk"],
+                                      stdout=log, stderr=subprocess.STDOUT, **make_kwargs)
+                cpu += seconds
             if code == 0:
                 prune(obj)
     finally:
         pool.release(token)
-    return config, code == 0, verilate, verilate + cpu, time.monotonic() - start
+    return config, code == 0, verilate, cpu, time.monotonic() - start
 
 
 def run(test, out, timeout, pool):
@@ -214,9 +255,8 @@ def main():
         sys.exit("no tests selected")
     os.makedirs(args.out, exist_ok=True)
 
-    # The testbenches of the whole router build longest, so they start first.
-    configs = sorted({t["config"] for t in tests},
-                     key=lambda c: (CONFIGS[c][0] != "tb_router", -CONFIGS[c][3], c))
+    # The longest builds start first, so that no core idles at the end of the run.
+    configs = sorted({t["config"] for t in tests}, key=lambda c: (-BUILD_COST.get(c, 0), c))
     pool = JobPool(args.jobs, args.jobserver)
     lines = []
     failures = 0
@@ -289,6 +329,9 @@ def main():
             for test in selected:
                 spawn("run", run, test, args.out, args.timeout, pool)
             pending += len(selected)
+    for entry in TILE_LIBS.values():
+        if "folder" in entry:
+            prune(entry["folder"])
     timing_line(f"total {time.monotonic() - start:.1f} s wall with {args.jobs} jobs")
     timing_file.close()
 

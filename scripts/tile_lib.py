@@ -47,26 +47,34 @@ def write_wrapper(lib_dir, variant, rows, cols):
     return path
 
 
-def build(obj, flags, variant, rows, cols, make_kwargs, log):
-    """Build the tile library and return the top's sources, or None on failure."""
+def build(obj, flags, variant, rows, cols, make_kwargs, log, extra, timed, opt="-O2"):
+    """Build the tile library and return the top's sources and the CPU seconds of Verilator and
+    of the whole build, with None for the sources on failure. The extra arguments, such as the
+    coverage options, go to the library's Verilator run. timed runs a command and returns its
+    exit code and CPU seconds, and opt is the optimization of the library's fast code."""
     lib_dir = os.path.abspath(os.path.join(obj, "tile"))
     os.makedirs(lib_dir, exist_ok=True)
     cmd = (["verilator", "--cc", "--lib-create", LIB, "--Mdir", lib_dir, "--top-module", "okr_tile",
             f"-GBuild={variant}", f"-GNumRows={rows}", f"-GNumCols={cols}"] + flags +
-           ["-f", "rtl/okr_common.f", "-f", "rtl/okr_router.f", "lint/verilator.vlt"])
-    if subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
-        return None
+           ["-f", "rtl/okr_common.f", "-f", "rtl/okr_router.f", "lint/verilator.vlt"] + list(extra))
+    code, verilate = timed(cmd, stdout=log, stderr=subprocess.STDOUT)
+    if code != 0:
+        return None, verilate, verilate
 
-    # Only the static library is linked, and the top brings its own Verilator runtime.
-    make = ["make", "-C", lib_dir, "-f", "Vokr_tile.mk", "OPT_FAST=-O2",
-            "OPT_SLOW=-O1", "OPT_GLOBAL=-O1", "VK_GLOBAL_OBJS=", f"lib{LIB}.a"]
-    if subprocess.run(make, stdout=log, stderr=subprocess.STDOUT, **make_kwargs).returncode != 0:
-        return None
+    # Only the static library is linked, and the top brings its own Verilator runtime. The slow
+    # code runs once, at start, and its coverage setup is a single function of thousands of
+    # calls that takes minutes to compile with -O1 and seconds with -O0.
+    make = ["make", "-C", lib_dir, "-f", "Vokr_tile.mk", f"OPT_FAST={opt}",
+            "OPT_SLOW=-O0", "OPT_GLOBAL=-O1", "VK_GLOBAL_OBJS=", f"lib{LIB}.a"]
+    code, compile_cpu = timed(make, stdout=log, stderr=subprocess.STDOUT, **make_kwargs)
+    if code != 0:
+        return None, verilate, verilate + compile_cpu
     wrapper = write_wrapper(lib_dir, variant, rows, cols)
     if wrapper is None:
         log.write(f"tile_lib: unexpected layout of {LIB}.sv\n")
-        return None
+        return None, verilate, verilate + compile_cpu
 
     files = [f for f in expand("rtl/okr_common.f") + expand("rtl/okr_router.f")
              if os.path.basename(f) != "okr_tile.sv"]
-    return files + [wrapper, os.path.join(lib_dir, f"lib{LIB}.a"), "dv/accept.vlt"]
+    files += [wrapper, os.path.join(lib_dir, f"lib{LIB}.a"), "dv/accept.vlt"]
+    return files, verilate, verilate + compile_cpu

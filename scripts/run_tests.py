@@ -118,12 +118,13 @@ def timed(cmd, **kwargs):
 
 
 def prune(obj):
-    """Remove the intermediate objects once the binary is linked. Precompiled headers, objects
-    and archives take about four fifths of a build folder, and a CI run with a build per mutant
-    must fit a small disk. ccache keeps the compiled objects for the next build."""
+    """Remove the generated C++ and the intermediate objects once the binary is linked. They
+    take nearly all of a build folder, and a CI run with a build per mutant must fit a small
+    disk. ccache keeps the compiled objects for the next build. The sources stay, because the
+    coverage report reads them."""
     for folder, _, names in os.walk(obj):
         for name in names:
-            if name.endswith((".o", ".a", ".gch", ".d")):
+            if name.endswith((".o", ".a", ".gch", ".d", ".cpp", ".h")):
                 os.remove(os.path.join(folder, name))
 
 

@@ -72,7 +72,7 @@ The test command is `make ci`. It runs the targets below, in this order:
 | `make test` | Builds one testbench binary per configuration, with line coverage and cover points, and runs `dv/tests.list`: the router tests at radix 4 and 16, the unit testbenches of the input buffer with the ingress checker, the route unit, and the switch with the output port, and the register header check, which reads and writes every register of `sw/okr_regs.h` at the header's address. Builds and tests share one job pool |
 | `make elab` | Yosys reads the radix-64 tile, the radix-64 top with the tile as a black box, and the whole radix-4 router, and fails on latches, combinational loops, undriven or multiply driven nets and initial values |
 | `make coverage` | Merges the line coverage and cover points of the tests that passed in the last `make test` (no second build) and reports lines, branches and cover points per unit against `doc/test_plan.rst`. While the targets are missed it fails only when it cannot run |
-| `make formal` | Runs every SymbiYosys task of `formal/` side by side and prints one line each. An undecided or timed-out task fails |
+| `make formal` | Runs every SymbiYosys task of `formal/` side by side and prints one line each, with its wall and CPU seconds, then the totals. An undecided or timed-out task fails |
 | `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the committed tree and runs its one named test |
 
 Other targets, outside CI:
@@ -120,9 +120,9 @@ requirements' figures.
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
 | Deliberate test bugs caught | every mutant not waived | 30 rows are in play (M01 to M31 without the waived M16), each with one named test, and CI runs all 30. M01 to M09, M11 to M15 and M17 to M23 were killed by their named tests on the final tree. M10 survived its earlier test after the input buffer change and now names `ibuf_df/link_down`, which kills it (run on a copy). M24 is killed by `swout_df/drain_burst` and by `make formal` (`col_buf:drain_bound`) | `make mutants` |
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines and 98.5% of branches for the design, every unit at 98.7% of lines and 93.8% of branches or more, 85 of 86 cover points hit | `make coverage` |
-| Formal proofs, radix 4 | every task proved | 17 properties proved by k-induction and 3 cover checks reached, see below | `make formal` |
+| Formal proofs, radix 4 | every task proved | 19 properties proved by k-induction and 3 cover checks reached, see below. Measured task by task in this change, not in one run of the whole target | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
-| Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Other blocks not laid out yet | `make pnr` |
+| Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Route: setup +13 ps (slow) and hold +10 ps (fast) after CTS, not yet routed. Other blocks not laid out yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset (499,416 cells) | `make gls_reset` |
 | Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` |
 
@@ -131,8 +131,10 @@ The formal tasks run at radix 4 with these depths and reductions:
 | Task | Property | Induction depth |
 | --- | --- | --- |
 | `free_list:ownership` | the free list never hands out an owned slot, and free plus owned slots are constant (8 slots) | 3 |
-| `tx_credit:pool` (3 pool sizes) | outstanding credits beyond the reserve never exceed the shared pool, every VC loaded at link-up | 8 |
-| `tx_credit:conservation` (3 pool sizes) | outstanding equals unsent plus held downstream plus still owed plus returning, and the downstream's pool and buffer with its residue never overflow, for a downstream that owes its whole buffer at each link-up and pays only beyond its residue | 8 |
+| `inbuf:ownership` | on the whole input buffer at 16 slots, with every input free: each bank's free list holds distinct slots that are not owned, no slot is allocated while owned, free plus owned slots are 16, the occupancy counts the owned slots, and the residue is owned and counted | 2 |
+| `output:glue` | the output port drives its tx credit unit as the `tx_credit` tasks assume: reload in the first cycle the link is seen up, returns and starts accepted from the next, the raw credit input and the `DS_CREDITS` sizes passed straight through, and at most one start per cycle, only in a session out of port reset | 3 |
+| `tx_credit:pool` (3 pool sizes) | outstanding credits beyond the reserve never exceed the shared pool, every VC loaded at link-up | 4 |
+| `tx_credit:conservation` (3 pool sizes) | outstanding equals unsent plus held downstream plus still owed plus returning, and the downstream's pool and buffer with its residue never overflow, for a downstream that owes its whole buffer at each link-up and pays only beyond its residue | 4 |
 | `rx_credit:conservation` | per VC, the upstream's count equals held plus owed, paid, pending, dropped and wire credits, across sessions with any residue | 8 |
 | `rx_credit:residue` | owed credits equal the payable count plus the residue once the payable count is loaded (writes assumed to find a free slot) | 3 |
 | `rx_credit:pool` | no overrun from an upstream that keeps the same accounting, shared pool within 184, no slot free in the start cycle (traffic on 4 VCs, owed on 8) | 8 |
@@ -143,7 +145,7 @@ The formal tasks run at radix 4 with these depths and reductions:
 | `col_buf:drain_bound` | a held drain request of a column buffer is picked within 8 cycles | 14 |
 | `row_buf:in_order`, `col_buf:in_order` | every flit is read once, in order per VC | 3 |
 
-On this tree the radix-64 builds of `make accept` took 10 minutes
+The radix-64 builds of `make accept` took 10 minutes
 (dragonfly, 3 jobs) and 22 minutes (Clos, 2 jobs, 1,070 CPU seconds) with the
 shared compiler cache, on a machine with a load of 17 to 25. No process
 of either build went above 1.13 GB resident. The runs simulated 78 to 116
@@ -162,12 +164,13 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   got 31 flits in the window, exactly the testbench's floor of half the fair
   share (the dragonfly's least-served input got 42). Only seed 1 has run, so
   another seed may fall below the floor.
-- Design review R4-4 is fixed only in part. A residue above 184 slots at the
-  downstream holds back the reserves at the end of the pay order, and a
-  packet kept in the tx queue for such a VC stops every VC of the port until
-  the residue falls, or until the watchdog drains it. No test covers it, and
-  no test covers R4-3 (a nonzero `WDOG_TIMEOUT` below 64 can drain a VC at
-  link-up, which the specification states as a limit of use).
+- Design review R4-4: a packet kept in the tx queue across a link-down
+  still stops its port while the downstream keeps a residue above 247 slots.
+  The timers of the port's other VCs hold meanwhile, so only the kept VC
+  drains, at its timeout (switch and output test `kept_start`). With
+  `WDOG_TIMEOUT` at 0 the port waits for the residue to fall, which the
+  specification states as a limit. No test covers R4-3 (a nonzero
+  `WDOG_TIMEOUT` below 64 can drain a VC at link-up, also a stated limit).
 - The hotspot fix marks a packet old once it has waited 512 cycles. A packet
   whose tail arrives more than 1,023 cycles after its header (only with
   `OPEN_TIMEOUT` above 1,023 or 0) still has a wrapped stamp at release and
@@ -184,16 +187,39 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   take 8,000 CPU seconds, a quarter of it for the radix-16 register
   testbench alone, and every mutant is built again. On a 2-core machine the
   whole target would take well over two hours.
-- `make formal` takes about 6 minutes on 8 idle cores (estimated from the
-  task times), more than its share of the half-hour CI. The free-slot
-  property of the rx (a write legal by the counts finds a free slot) timed
-  out at 20 minutes, so `rx_credit:residue` assumes it and only the input
-  buffer's simulation assertion checks it. Credit conservation has no
-  concurrent assertion in the RTL, only the formal harnesses' properties.
-  The input buffer's ownership is proved only for one free list, because the
-  slot count of `okr_inbuf` is a package constant with no small size. The tx
-  credit proofs fix the pool sizes at three small pairs and the rx pool proof
-  drives 4 of 8 VCs, because the solvers did not finish at the reset values.
+- `make formal` is over its share of CI, which is about 3 minutes on 8
+  cores and 900 CPU seconds. We measured every task with the target's
+  script, three at a time on a machine shared with other work (load 20 to 29
+  on 8 cores). The tasks took about 1,600 CPU seconds in all. The three rx
+  credit tasks take 910 of them (`rx_credit:pool` 477 as measured before
+  this change, because here it passed the 900-second wall limit,
+  `rx_credit:conservation` 251 and `rx_credit:residue` 182), and
+  `sw_alloc:bound` takes 287. On 8 idle cores the target takes about as long
+  as `rx_credit:pool`, near 8 minutes. The tx credit tasks now prove at depth
+  4, which cut them from 189 to 128 CPU seconds. These did not help and are
+  not used: abc pdr on `rx_credit:pool`, `rx_credit:conservation` and
+  `sw_alloc:bound` (no result after 278 to 340 CPU seconds), yices on the
+  three rx credit tasks (no result after 166 to 386 CPU seconds), depth 3
+  for `rx_credit:conservation`, and a check of one freely chosen VC in it
+  (no result after 278 CPU seconds). No property was weakened or turned into
+  a bounded check.
+- The free-slot property of the rx (a write legal by the counts finds a free
+  slot) timed out at 20 minutes in an earlier change, so `rx_credit:residue`
+  assumes it and only the simulation assertions of `okr_rx_acct` and
+  `okr_inbuf` check it. It was not tried again in this change, because the
+  shared machine could not give a run of that length.
+- The input buffer's ownership is proved on the whole buffer at 16 slots.
+  That its read and walker paths never free a slot that is not owned (the
+  double-free count stays at zero) is checked only by the buffer's
+  simulation assertions, because with free inputs the proof would need the
+  invariants of the linked lists.
+- The tx credit proofs drive `okr_tx_credit` from a copy of the output
+  port's session glue, and `output:glue` proves that `okr_output` drives it
+  the same way. The start length (1 to 9 flits, within the available
+  credits) is left to the simulation assertion `start_fits_a`.
+- The tx credit proofs fix the pool sizes at three small pairs and the rx
+  pool proof drives 4 of 8 VCs, because the solvers did not finish at the
+  reset values.
 - The router's random tests keep each sink from stalling past the watchdog
   timeout, so they never drain under random traffic, because the model
   cannot predict which packets a drain takes. Drains are covered by the
@@ -206,7 +232,7 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   `faults` and `commit` at radix 4, and the route and switch unit sweeps (50
   seeds each, no failure), predate the link session change. No radix-16
   configuration has reached 50 seeds.
-- `make accept` has run in part on this tree, each run from the binary of
+- `make accept` has run in part, each run from the binary of
   its build with the runner's command line: `throughput`,
   `bad_neighbor`, `stuck_output`, `stuck_link_down`, `stuck_resume` and
   `hotspot` in both builds, and `adaptive_detour` and `up_balance`, all
@@ -214,7 +240,10 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   `bad_neighbor_links_up` last passed on an earlier tree of the credit
   advertisement, and both `throughput_1vc` figures predate it. `single_9`,
   `random` and dragonfly `faults` and `bad_neighbor_links_up` have not run
-  at radix 64 on this tree.
+  at radix 64 on this tree. The radix-64 figures above come from the tree
+  before the watchdog hold for a kept first flit, the input buffer's slot
+  count parameter and the simulation checks of rx and tx credit
+  conservation, and no radix-64 run has been made since those changes.
 - `make pnr` has laid out two of the radix-16 tile's blocks (congestion and
   port CSR), both in the dragonfly build. The partition comes from one
   synthesis of the radix-16 tile with its units kept, run by hand with the
@@ -222,31 +251,50 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   macros (input buffer 58,500, switch 55,400, route 39,900, ingress 23,700,
   output 23,000, port CSR 7,200, congestion 640). The port CSR run used 60
   ps of credited sending clock tree in its minimum input delays, not the 80
-  ps now in the SDC. The route block's run failed at CTS on a path from the
-  bank select input to the busy flag output, with no budget between the
-  SDC's input and output delays (setup -155 ps, hold -100 ps). The flag is
-  now registered and the block has not been laid out again. The switch's
-  allocator (`okr_sw_alloc`, 9,523 cells) stopped at CTS with setup -1,474
-  ps: its path from the row buffers' heads to the grants (about 35 levels,
-  1,401 ps) gets no budget when the SDC gives both ports half a cycle. The
-  ingress, output, input buffer and row buffer blocks are not laid out, and
-  the input buffer must be split to stay under 40,000 cells.
-- `make gls_test` ran to the end once, on a netlist of the tree before this
-  change (516,759 cells, built unit by unit in 71 minutes and 1 GB): every
-  packet of `df2x2` `random` seed 1 arrived, but the test failed because
-  undefined constants of the Yosys netlist came up random in Verilator and
-  set the error log's lost flag. The netlist synthesis now ties them to 0,
-  and the target has not been run again. The Clos build has no gate-level
-  run.
+  ps now in the SDC. The ingress, output, input buffer, row buffer and
+  switch allocator blocks are not laid out, and the input buffer must be
+  split to stay under 40,000 cells.
+- The route block failed at CTS in an earlier run, on a path from the bank
+  select input to the busy flag output. With the flag registered, a later
+  run of `make pnr` passed CTS with setup +13 ps at the slow corner (from
+  `gcfg_i` to a table RAM) and hold +10 ps at the fast corner, once
+  hold repair had padded the inputs for a clock tree of about 245 ps. Its
+  routing had not finished when these figures were taken.
+- The switch (55,400 cells) is laid out as its row buffer and its allocator,
+  so `make pnr` lists `row_buf` and `sw_alloc` in its place. The allocator
+  (`okr_sw_alloc`, 9,523 cells) stopped at CTS with setup -1,474 ps while
+  the SDC gave its head and grant ports half a cycle each. The heads come
+  straight from the row buffer's head registers and a grant passes about 10
+  levels of the row buffer, so the SDC now gives the allocator 1,600 ps of
+  the cycle between them. We ran the flow's synthesis and floorplan steps
+  for `OKR_BLOCK=sw_alloc` by hand (`syn/pnr.mk`, outside a make target):
+  the floorplan's STA at the slow corner gives a worst setup slack of +23
+  ps, against -1,479 ps with the even split. The row buffer's floorplan,
+  timed with the same budgets, gives +185 ps. Neither block has been laid
+  out with them.
+- The same hand run for `OKR_BLOCK=ingress` gives +70 ps at `rel_o.valid`
+  and a worst of +11 ps at `disc_o.open` (from `cfg_i`) at the floorplan,
+  where an earlier unit synthesis had shown -62 ps at `rel_o.valid`. The
+  input buffer's own synthesis needs at most about 890 ps of its 1,250 ps
+  at `rel_i` and `disc_i`, so the budget can move toward the ingress if its
+  layout misses.
+- `make gls_test` ran to the end once, on a netlist of an earlier tree
+  (516,759 cells, built unit by unit in 71 minutes and 1 GB): every packet
+  of `df2x2` `random` seed 1 arrived, but the test failed because undefined
+  constants of the Yosys netlist came up random in Verilator and set the
+  error log's lost flag. The netlist synthesis now ties them to 0. A run on
+  this tree was stopped during its netlist synthesis, after 64 minutes on a
+  machine shared with other builds, so the target has not run to the end
+  since the fix. The `make gls_reset` figure above is from the 499,416-cell
+  netlist of an earlier tree and was not run again. The Clos build has no
+  gate-level run.
 - The input buffer (58,500 cells at radix 16) cannot be split into
   submodules under 40,000 cells, because most of it is its own logic, such
   as the 2,048-bit next-slot array in flops. Moving that array into a RAM
   behind a wrapper would allow it.
 - `make synth` figures are from synthesis without wire delays or clock
   uncertainty, so layout will take some of the margin, and they predate this
-  change. A synthesis of the ingress block alone at radix 16 after this
-  change gave -62 ps at `rel_o.valid` against its unit-port budget (+128 ps
-  before).
+  change.
 - The tile is far larger than the architecture's estimate of about 30,000
   cells for a radix-16 tile (209,000, see above). At radix 64 the switch
   alone is 121,000 cells, mostly sideband and head registers of the row

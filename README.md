@@ -145,10 +145,10 @@ The formal tasks run at radix 4 with these depths and reductions:
 | `col_buf:drain_bound` | a held drain request of a column buffer is picked within 8 cycles | 14 |
 | `row_buf:in_order`, `col_buf:in_order` | every flit is read once, in order per VC | 3 |
 
-The radix-64 builds of `make accept` took 10 minutes
-(dragonfly, 3 jobs) and 22 minutes (Clos, 2 jobs, 1,070 CPU seconds) with the
-shared compiler cache, on a machine with a load of 17 to 25. No process
-of either build went above 1.13 GB resident. The runs simulated 78 to 116
+The radix-64 builds of `make accept` took 10 minutes (dragonfly, 3 jobs)
+and 22 minutes (Clos, 2 jobs, 1,070 CPU seconds) with the shared compiler
+cache, on a machine with a load of 17 to 25. No process of either build went
+above 1.13 GB resident. The runs simulated 78 to 116
 cycles per CPU second on one core at that load, and took 5 to 32 minutes
 each (3 to 14 minutes of CPU time).
 
@@ -232,18 +232,18 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   `faults` and `commit` at radix 4, and the route and switch unit sweeps (50
   seeds each, no failure), predate the link session change. No radix-16
   configuration has reached 50 seeds.
-- `make accept` has run in part, each run from the binary of
-  its build with the runner's command line: `throughput`,
-  `bad_neighbor`, `stuck_output`, `stuck_link_down`, `stuck_resume` and
-  `hotspot` in both builds, and `adaptive_detour` and `up_balance`, all
-  passing. `latency` in both builds and Clos `faults` and
-  `bad_neighbor_links_up` last passed on an earlier tree of the credit
-  advertisement, and both `throughput_1vc` figures predate it. `single_9`,
-  `random` and dragonfly `faults` and `bad_neighbor_links_up` have not run
-  at radix 64 on this tree. The radix-64 figures above come from the tree
-  before the watchdog hold for a kept first flit, the input buffer's slot
-  count parameter and the simulation checks of rx and tx credit
-  conservation, and no radix-64 run has been made since those changes.
+- `make accept` last ran on the tree before the watchdog hold for a kept
+  first flit, the input buffer's slot count parameter and the simulation
+  checks of rx and tx credit conservation, and no radix-64 run has been made
+  since those changes. On that tree, each run from the binary of its build
+  with the runner's command line, `throughput`, `bad_neighbor`,
+  `stuck_output`, `stuck_link_down`, `stuck_resume` and `hotspot` passed in
+  both builds, and `adaptive_detour` and `up_balance` passed. `latency` in
+  both builds and Clos `faults` and `bad_neighbor_links_up` last passed on
+  an earlier tree of the credit advertisement, and both `throughput_1vc`
+  figures predate it. `single_9`, `random` and dragonfly `faults` and
+  `bad_neighbor_links_up` have not run at radix 64 since the credit
+  advertisement.
 - `make pnr` has laid out two of the radix-16 tile's blocks (congestion and
   port CSR), both in the dragonfly build. The partition comes from one
   synthesis of the radix-16 tile with its units kept, run by hand with the

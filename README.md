@@ -118,7 +118,7 @@ requirements' figures.
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines and 98.5% of branches for the design, every unit at 98.7% of lines and 93.8% of branches or more, 85 of 86 cover points hit | `make coverage` |
 | Formal proofs, radix 4 | every task proved | 17 properties proved by k-induction and 3 cover checks reached, see below | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
-| Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Route: setup +13 ps (slow) and hold +10 ps (fast) after CTS, not yet routed. Other blocks not laid out yet | `make pnr` |
+| Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Route: setup +3 ps (slow) and hold +11 ps (fast) after global routing with no overflow, detailed routing not finished. Other blocks not laid out yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset (499,416 cells) | `make gls_reset` |
 | Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` |
 
@@ -220,8 +220,9 @@ No test in `dv/tests.list` is marked `xfail`. The two radix-64
   select input to the busy flag output. With the flag registered, a later
   run of `make pnr` passed CTS with setup +13 ps at the slow corner (from
   `gcfg_i` to a table RAM) and hold +10 ps at the fast corner, once
-  hold repair had padded the inputs for a clock tree of about 245 ps. Its
-  routing had not finished when these figures were taken.
+  hold repair had padded the inputs for a clock tree of about 245 ps.
+  After global routing (no overflow) the slacks were +3 ps and +11 ps. Its
+  detailed routing had not finished when these figures were taken.
 - The switch (55,400 cells) is laid out as its row buffer and its allocator,
   so `make pnr` lists `row_buf` and `sw_alloc` in its place. The allocator
   (`okr_sw_alloc`, 9,523 cells) stopped at CTS with setup -1,474 ps while

@@ -72,7 +72,7 @@ The test command is `make ci`. It runs the targets below, in this order:
 | `make test` | Builds one testbench binary per configuration, with line coverage and cover points, and runs `dv/tests.list`: the router tests at radix 4 and 16, the unit testbenches of the input buffer with the ingress checker, the route unit, and the switch with the output port, and the register header check, which reads and writes every register of `sw/okr_regs.h` at the header's address. Builds and tests share one job pool |
 | `make elab` | Yosys reads the radix-64 tile, the radix-64 top with the tile as a black box, and the whole radix-4 router, and fails on latches, combinational loops, undriven or multiply driven nets and initial values |
 | `make coverage` | Merges the line coverage and cover points of the tests that passed in the last `make test` (no second build) and reports lines, branches and cover points per unit against `doc/test_plan.rst`. While the targets are missed it fails only when it cannot run |
-| `make formal` | Runs every SymbiYosys task of `formal/` side by side and prints one line each. An undecided or timed-out task fails |
+| `make formal` | Runs every SymbiYosys task of `formal/` side by side and prints one line each, with its wall and CPU seconds, then the totals. An undecided or timed-out task fails |
 | `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the committed tree and runs its one named test |
 
 Other targets, outside CI:
@@ -101,22 +101,23 @@ requirements' figures.
 
 | Figure | Target | Measured | Where |
 | --- | --- | --- | --- |
-| Zero-load latency, header in to header out, 1 / 5 / 9 flits | at most 24 cycles | 17 / 17 / 20 cycles at radix 4, 16 and 64, both builds | `make test` and `make accept` (`latency`) |
-| Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 98.2% Clos with the advertised credits, 95.0% dragonfly before them (98.1% Clos then) | `make accept` (`throughput`) |
-| Bad neighbor at radix 64, 1 packet in 500 damaged in each class under full load | no good packet lost, every bad packet counted once | no good packet lost and every counter exact in both builds (dragonfly 126,516 and Clos 126,486 packets delivered, 169 and 170 link-downs mid-packet) | `make accept` (`bad_neighbor`) |
-| The same with all traffic on one VC | reported | 91.3% at radix 64, both builds | `make accept` (`throughput_1vc`) |
+| Zero-load latency, header in to header out, 1 / 5 / 9 flits | at most 24 cycles | 17 / 17 / 20 cycles at radix 4 and 16, both builds, and at radix 64 in both builds on an earlier tree | `make test` and `make accept` (`latency`) |
+| Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 95.1% dragonfly. Clos 98.2% on an earlier tree | `make accept` (`throughput`) |
+| The same with all traffic on one VC | reported | 91.3% in both builds, before the credit advertisement | `make accept` (`throughput_1vc`) |
+| Bad neighbor at radix 64, 1 packet in 500 damaged in each class under full load | no good packet lost, every bad packet counted once | no good packet lost and every counter exact in both builds (dragonfly 126,537 and Clos 126,484 packets delivered, 166 and 164 link-downs mid-packet, 229 to 279 packets in each other class) | `make accept` (`bad_neighbor`) |
 | Stuck output, first discard after the last credit | timeout + 64 = 320 cycles | 269 and 274 cycles at radix 4, 293 at radix 16, seen at `irq_o` | `make test` (`stuck_output`) |
 | The same with the link held down, and with the neighbor resuming in mid-drain | 320 cycles | 263 to 274 cycles at radix 4, 265 and 271 at radix 16 | `make test` (`stuck_link_down`, `stuck_resume`) |
-| Stuck output, worst change of the other outputs' rate over 10,000 cycles | at most 5% | 0.3% at radix 4, 0.7% at radix 16, 0.7% at radix 64 (Clos). With the link held down 0.6% at radix 4 and 1.8% at radix 16 | `make test`, `make accept` (`stuck_output`) |
-| Stuck output at radix 64, first discard after the last credit | 320 cycles | 267 cycles (Clos), seen at `irq_o` | `make accept` (`stuck_output`) |
+| Stuck output, worst change of the other outputs' rate over 10,000 cycles | at most 5% | 0.3% at radix 4, 0.7% at radix 16, 0.7% at radix 64 in both builds. With the link held down 0.6% at radix 4 and 1.8% at radix 16 | `make test`, `make accept` (`stuck_output`) |
+| Stuck output at radix 64, first discard after the last credit | 320 cycles | 266 cycles dragonfly, 267 Clos, seen at `irq_o` | `make accept` (`stuck_output`) |
 | Route around congestion, traffic for the slow group with adaptivity on against off | at least 2 times | 4.97 times at radix 4, 28.0 times at radix 16 (dragonfly) | `make test` (`adaptive_detour`) |
+| The same at radix 64, one of 32 global ports credited at a quarter of line rate | at least 2 times | 116 times (29.08 against 0.25 flits a cycle, dragonfly) | `make accept` (`adaptive_detour`) |
 | Clos up-port load at full load, worst 1,000-cycle slice against the fair share | within the testbench's 40% | 3% at radix 4, 4% at radix 16 | `make test` (`up_balance`) |
 | Port ready again after a link-down under full load | none set (testbench bound 8 cycles) | 3 cycles after `link_up_i` falls, no good packet lost | `make test` (`link_flap`) |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
 | Deliberate test bugs caught | every mutant not waived | 30 rows are in play (M01 to M31 without the waived M16), each with one named test, and CI runs all 30. M01 to M09, M11 to M15 and M17 to M23 were killed by their named tests on the final tree. M10 survived its earlier test after the input buffer change and now names `ibuf_df/link_down`, which kills it (run on a copy). M24 is killed by `swout_df/drain_burst` and by `make formal` (`col_buf:drain_bound`) | `make mutants` |
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines and 98.5% of branches for the design, every unit at 98.7% of lines and 93.8% of branches or more, 85 of 86 cover points hit | `make coverage` |
-| Formal proofs, radix 4 | every task proved | 17 properties proved by k-induction and 3 cover checks reached, see below | `make formal` |
+| Formal proofs, radix 4 | every task proved | 19 properties proved by k-induction and 3 cover checks reached, see below. Measured task by task in this change, not in one run of the whole target | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
 | Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Route: setup +3 ps (slow) and hold +11 ps (fast) after global routing with no overflow, detailed routing not finished. Other blocks not laid out yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset (499,416 cells) | `make gls_reset` |
@@ -127,8 +128,10 @@ The formal tasks run at radix 4 with these depths and reductions:
 | Task | Property | Induction depth |
 | --- | --- | --- |
 | `free_list:ownership` | the free list never hands out an owned slot, and free plus owned slots are constant (8 slots) | 3 |
-| `tx_credit:pool` (3 pool sizes) | outstanding credits beyond the reserve never exceed the shared pool, every VC loaded at link-up | 8 |
-| `tx_credit:conservation` (3 pool sizes) | outstanding equals unsent plus held downstream plus still owed plus returning, and the downstream's pool and buffer with its residue never overflow, for a downstream that owes its whole buffer at each link-up and pays only beyond its residue | 8 |
+| `inbuf:ownership` | on the whole input buffer at 16 slots, with every input free: each bank's free list holds distinct slots that are not owned, no slot is allocated while owned, free plus owned slots are 16, the occupancy counts the owned slots, and the residue is owned and counted | 2 |
+| `output:glue` | the output port drives its tx credit unit as the `tx_credit` tasks assume: reload in the first cycle the link is seen up, returns and starts accepted from the next, the raw credit input and the `DS_CREDITS` sizes passed straight through, and at most one start per cycle, only in a session out of port reset | 3 |
+| `tx_credit:pool` (3 pool sizes) | outstanding credits beyond the reserve never exceed the shared pool, every VC loaded at link-up | 4 |
+| `tx_credit:conservation` (3 pool sizes) | outstanding equals unsent plus held downstream plus still owed plus returning, and the downstream's pool and buffer with its residue never overflow, for a downstream that owes its whole buffer at each link-up and pays only beyond its residue | 4 |
 | `rx_credit:conservation` | per VC, the upstream's count equals held plus owed, paid, pending, dropped and wire credits, across sessions with any residue | 8 |
 | `rx_credit:residue` | owed credits equal the payable count plus the residue once the payable count is loaded (writes assumed to find a free slot) | 3 |
 | `rx_credit:pool` | no overrun from an upstream that keeps the same accounting, shared pool within 184, no slot free in the start cycle (traffic on 4 VCs, owed on 8) | 8 |
@@ -139,26 +142,28 @@ The formal tasks run at radix 4 with these depths and reductions:
 | `col_buf:drain_bound` | a held drain request of a column buffer is picked within 8 cycles | 14 |
 | `row_buf:in_order`, `col_buf:in_order` | every flit is read once, in order per VC | 3 |
 
-The radix-64 build of `make accept` takes about 19 minutes per build on a
-loaded machine (tile library 11 minutes, top 8 minutes), with about 1.2 GB
-resident at the sampled peak, and simulates 134 to 163 cycles per CPU
-second on one core.
+On this tree the radix-64 builds of `make accept` took 10 minutes
+(dragonfly, 3 jobs) and 22 minutes (Clos, 2 jobs, 1,070 CPU seconds) with the
+shared compiler cache, on a machine with a load of 17 to 25. No process
+of either build went above 1.13 GB resident. The runs simulated 78 to 101
+cycles per CPU second on one core at that load, and took 11 to 32 minutes
+each.
 
 ## Known issues
 
-No test in `dv/tests.list` is marked `xfail`. The two radix-64
-`bad_neighbor` entries of `dv/accept.list` keep the mark, see below.
+No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
 
-- Use case 2 at radix 64: `bad_neighbor` with link-downs has not run on the
-  tree with the advertised credits. At radix 4 and 16 it passes in both
-  builds with no good packet lost (it lost 541 at radix 4 and 452 to 749 at
-  radix 16 before design review R3-7 was fixed).
-- Design review R4-4 is fixed only in part. A residue above 184 slots at the
-  downstream holds back the reserves at the end of the pay order, and a
-  packet kept in the tx queue for such a VC stops every VC of the port until
-  the residue falls, or until the watchdog drains it. No test covers it, and
-  no test covers R4-3 (a nonzero `WDOG_TIMEOUT` below 64 can drain a VC at
-  link-up, which the specification states as a limit of use).
+- Use case 2 at radix 64: `bad_neighbor` passes in both builds, but it takes
+  down the link of one port at a time, so the link-down class reaches about
+  1 packet in 780 (166 and 164 of about 128,000), not 1 in 500. The other
+  seven classes are drawn at 1 in 500.
+- Design review R4-4: a packet kept in the tx queue across a link-down
+  still stops its port while the downstream keeps a residue above 247 slots.
+  The timers of the port's other VCs hold meanwhile, so only the kept VC
+  drains, at its timeout (switch and output test `kept_start`). With
+  `WDOG_TIMEOUT` at 0 the port waits for the residue to fall, which the
+  specification states as a limit. No test covers R4-3 (a nonzero
+  `WDOG_TIMEOUT` below 64 can drain a VC at link-up, also a stated limit).
 - The hotspot fix marks a packet old once it has waited 512 cycles. A packet
   whose tail arrives more than 1,023 cycles after its header (only with
   `OPEN_TIMEOUT` above 1,023 or 0) still has a wrapped stamp at release and
@@ -175,16 +180,39 @@ No test in `dv/tests.list` is marked `xfail`. The two radix-64
   take 8,000 CPU seconds, a quarter of it for the radix-16 register
   testbench alone, and every mutant is built again. On a 2-core machine the
   whole target would take well over two hours.
-- `make formal` takes about 6 minutes on 8 idle cores (estimated from the
-  task times), more than its share of the half-hour CI. The free-slot
-  property of the rx (a write legal by the counts finds a free slot) timed
-  out at 20 minutes, so `rx_credit:residue` assumes it and only the input
-  buffer's simulation assertion checks it. Credit conservation has no
-  concurrent assertion in the RTL, only the formal harnesses' properties.
-  The input buffer's ownership is proved only for one free list, because the
-  slot count of `okr_inbuf` is a package constant with no small size. The tx
-  credit proofs fix the pool sizes at three small pairs and the rx pool proof
-  drives 4 of 8 VCs, because the solvers did not finish at the reset values.
+- `make formal` is over its share of CI, which is about 3 minutes on 8
+  cores and 900 CPU seconds. We measured every task with the target's
+  script, three at a time on a machine shared with other work (load 20 to 29
+  on 8 cores). The tasks took about 1,600 CPU seconds in all. The three rx
+  credit tasks take 910 of them (`rx_credit:pool` 477 as measured before
+  this change, because here it passed the 900-second wall limit,
+  `rx_credit:conservation` 251 and `rx_credit:residue` 182), and
+  `sw_alloc:bound` takes 287. On 8 idle cores the target takes about as long
+  as `rx_credit:pool`, near 8 minutes. The tx credit tasks now prove at depth
+  4, which cut them from 189 to 128 CPU seconds. These did not help and are
+  not used: abc pdr on `rx_credit:pool`, `rx_credit:conservation` and
+  `sw_alloc:bound` (no result after 278 to 340 CPU seconds), yices on the
+  three rx credit tasks (no result after 166 to 386 CPU seconds), depth 3
+  for `rx_credit:conservation`, and a check of one freely chosen VC in it
+  (no result after 278 CPU seconds). No property was weakened or turned into
+  a bounded check.
+- The free-slot property of the rx (a write legal by the counts finds a free
+  slot) timed out at 20 minutes in an earlier change, so `rx_credit:residue`
+  assumes it and only the simulation assertions of `okr_rx_acct` and
+  `okr_inbuf` check it. It was not tried again in this change, because the
+  shared machine could not give a run of that length.
+- The input buffer's ownership is proved on the whole buffer at 16 slots.
+  That its read and walker paths never free a slot that is not owned (the
+  double-free count stays at zero) is checked only by the buffer's
+  simulation assertions, because with free inputs the proof would need the
+  invariants of the linked lists.
+- The tx credit proofs drive `okr_tx_credit` from a copy of the output
+  port's session glue, and `output:glue` proves that `okr_output` drives it
+  the same way. The start length (1 to 9 flits, within the available
+  credits) is left to the simulation assertion `start_fits_a`.
+- The tx credit proofs fix the pool sizes at three small pairs and the rx
+  pool proof drives 4 of 8 VCs, because the solvers did not finish at the
+  reset values.
 - The router's random tests keep each sink from stalling past the watchdog
   timeout, so they never drain under random traffic, because the model
   cannot predict which packets a drain takes. Drains are covered by the
@@ -197,15 +225,15 @@ No test in `dv/tests.list` is marked `xfail`. The two radix-64
   `faults` and `commit` at radix 4, and the route and switch unit sweeps (50
   seeds each, no failure), predate the link session change. No radix-16
   configuration has reached 50 seeds.
-- `make accept` ran on an earlier tree of the credit advertisement (before
-  the hotspot fix and the registered busy flag of the route unit), and only
-  part of it finished: Clos `throughput`, `latency`, `faults`,
-  `bad_neighbor_links_up` and `stuck_output`, dragonfly `latency`, and
-  `bad_neighbor` in both builds (run with the runner's command line on the
-  binaries it had built). The dragonfly `throughput` figure and both
-  `throughput_1vc` figures predate the credit advertisement. `adaptive_detour` (use case
-  4), `up_balance`, `hotspot`, `stuck_link_down` and `stuck_resume` have no
-  radix-64 figure.
+- `make accept` has run in part on this tree, each run from the binary of
+  its build with the runner's command line: `throughput` (dragonfly),
+  `bad_neighbor` and `stuck_output` in both builds, and `adaptive_detour`,
+  all passing. Clos `throughput`, `latency`, `faults` and
+  `bad_neighbor_links_up` and dragonfly `latency` last passed on an earlier
+  tree of the credit advertisement, and both `throughput_1vc` figures predate
+  it. `up_balance`, `hotspot`, `stuck_link_down`, `stuck_resume`,
+  `single_9`, `random` and dragonfly `faults` and `bad_neighbor_links_up` have
+  not run at radix 64 on this tree.
 - `make pnr` has laid out two of the radix-16 tile's blocks (congestion and
   port CSR), both in the dragonfly build. The partition comes from one
   synthesis of the radix-16 tile with its units kept, run by hand with the

@@ -227,11 +227,12 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
 - The seed sweep ran 50 seeds of `link_down`, `port_reset`, `reset`,
   `random` and `hotspot` at radix 4 in both builds on the tree with the
   advertised credits and the hotspot fix, with no failure. At radix 16 it ran
-  9 to 25 seeds of the same tests and 11 seeds of `faults`, `commit` and
-  `hotspot` (Clos) on an earlier tree of this change, with no failure.
-  `faults` and `commit` at radix 4, and the route and switch unit sweeps (50
-  seeds each, no failure), predate the link session change. No radix-16
-  configuration has reached 50 seeds.
+  seeds 1 to 14 of `random`, `link_down`, `faults`, `port_reset`, `reset`,
+  `commit` and `hotspot` in both builds on a tree before the watchdog hold of
+  design review R4-4 (199 runs, no failure). No radix-16 configuration has
+  reached 50 seeds, because one seed takes 2 to 4 minutes there. `faults`
+  and `commit` at radix 4, and the route and switch unit sweeps (50 seeds
+  each, no failure), predate the link session change.
 - `make accept` last ran on the tree before the watchdog hold for a kept
   first flit, the input buffer's slot count parameter and the simulation
   checks of rx and tx credit conservation, and no radix-64 run has been made

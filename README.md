@@ -117,7 +117,7 @@ requirements' figures.
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
 | Deliberate test bugs caught | every mutant not waived | 30 rows are in play (M01 to M31 without the waived M16), each with one named test, and CI runs all 30. M01 to M09, M11 to M15 and M17 to M23 were killed by their named tests on the final tree. M10 survived its earlier test after the input buffer change and now names `ibuf_df/link_down`, which kills it (run on a copy). M24 is killed by `swout_df/drain_burst` and by `make formal` (`col_buf:drain_bound`) | `make mutants` |
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines and 98.5% of branches for the design, every unit at 98.7% of lines and 93.8% of branches or more, 85 of 86 cover points hit | `make coverage` |
-| Formal proofs, radix 4 | every task proved | 19 properties proved by k-induction and 3 cover checks reached, see below. Measured task by task in this change, not in one run of the whole target | `make formal` |
+| Formal proofs, radix 4 | every task proved | 19 properties proved by k-induction and 3 cover checks reached, see below, in one run of the target's script with three tasks at a time | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
 | Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Route: setup +13 ps (slow) and hold +10 ps (fast) after CTS, not yet routed. Other blocks not laid out yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset (499,416 cells) | `make gls_reset` |
@@ -181,16 +181,14 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   testbench alone, and every mutant is built again. On a 2-core machine the
   whole target would take well over two hours.
 - `make formal` is over its share of CI, which is about 3 minutes on 8
-  cores and 900 CPU seconds. We measured every task with the target's
-  script, three at a time on a machine shared with other work (load 20 to 29
-  on 8 cores). The tasks took about 1,600 CPU seconds in all. The three rx
-  credit tasks take 910 of them (`rx_credit:pool` 477 as measured before
-  this change, because here it passed the 900-second wall limit,
-  `rx_credit:conservation` 251 and `rx_credit:residue` 182), and
-  `sw_alloc:bound` takes 287. On 8 idle cores the target takes about as long
-  as `rx_credit:pool`, near 8 minutes. The tx credit tasks now prove at depth
-  4, which cut them from 189 to 128 CPU seconds. These did not help and are
-  not used: abc pdr on `rx_credit:pool`, `rx_credit:conservation` and
+  cores and 900 CPU seconds. Its script ran every task of this tree three at
+  a time on a machine shared with other work (load about 20 on 8 cores), and
+  all passed in 1,353 CPU seconds and 23 minutes. The three rx credit tasks
+  take 721 of them (`rx_credit:pool` 388, `rx_credit:conservation` 199 and
+  `rx_credit:residue` 134), and `sw_alloc:bound` takes 272. On 8 idle cores
+  the target takes about as long as `rx_credit:pool`, over 6 minutes. The tx
+  credit tasks now prove at depth 4, which cut them from 189 to 127 CPU
+  seconds. These did not help and are not used: abc pdr on `rx_credit:pool`, `rx_credit:conservation` and
   `sw_alloc:bound` (no result after 278 to 340 CPU seconds), yices on the
   three rx credit tasks (no result after 166 to 386 CPU seconds), depth 3
   for `rx_credit:conservation`, and a check of one freely chosen VC in it

@@ -241,9 +241,9 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   both builds, and `adaptive_detour`, `up_balance` and dragonfly `latency`
   and `throughput_1vc` passed. Clos `latency`, `faults` and
   `bad_neighbor_links_up` last passed on an earlier tree of the credit
-  advertisement, and the Clos `throughput_1vc` figure predates it. `single_9`, `random` and dragonfly `faults` and
-  `bad_neighbor_links_up` have not run at radix 64 since the credit
-  advertisement.
+  advertisement, and the Clos `throughput_1vc` figure predates it.
+  `single_9`, `random` and dragonfly `faults` and `bad_neighbor_links_up`
+  have not run at radix 64 since the credit advertisement.
 - `make pnr` has laid out two of the radix-16 tile's blocks (congestion and
   port CSR), both in the dragonfly build. The partition comes from one
   synthesis of the radix-16 tile with its units kept, run by hand with the

@@ -101,9 +101,9 @@ requirements' figures.
 
 | Figure | Target | Measured | Where |
 | --- | --- | --- | --- |
-| Zero-load latency, header in to header out, 1 / 5 / 9 flits | at most 24 cycles | 17 / 17 / 20 cycles at radix 4, 16 and 64, both builds (Clos at radix 64 on an earlier tree) | `make test` and `make accept` (`latency`) |
+| Zero-load latency, header in to header out, 1 / 5 / 9 flits | at most 24 cycles | 17 / 17 / 20 cycles at radix 4, 16 and 64, both builds | `make test` and `make accept` (`latency`) |
 | Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 95.1% dragonfly, 98.2% Clos | `make accept` (`throughput`) |
-| The same with all traffic on one VC | reported | 91.3% dragonfly. Clos 91.3% before the credit advertisement | `make accept` (`throughput_1vc`) |
+| The same with all traffic on one VC | reported | 91.3% in both builds | `make accept` (`throughput_1vc`) |
 | Bad neighbor at radix 64, 1 packet in 500 damaged in each class under full load | no good packet lost, every bad packet counted once | no good packet lost and every counter exact in both builds (dragonfly 126,537 and Clos 126,484 packets delivered, 166 and 164 link-downs mid-packet, 229 to 279 packets in each other class) | `make accept` (`bad_neighbor`) |
 | Stuck output, first discard after the last credit | timeout + 64 = 320 cycles | 269 and 274 cycles at radix 4, 293 at radix 16, seen at `irq_o` | `make test` (`stuck_output`) |
 | The same with the link held down, and with the neighbor resuming in mid-drain | 320 cycles | 263 to 274 cycles at radix 4, 265 and 271 at radix 16 | `make test` (`stuck_link_down`, `stuck_resume`) |
@@ -239,10 +239,9 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   since those changes. On that tree, each run from the binary of its build
   with the runner's command line, `throughput`, `bad_neighbor`,
   `stuck_output`, `stuck_link_down`, `stuck_resume` and `hotspot` passed in
-  both builds, and `adaptive_detour`, `up_balance` and dragonfly `latency`
-  and `throughput_1vc` passed. Clos `latency`, `faults` and
-  `bad_neighbor_links_up` last passed on an earlier tree of the credit
-  advertisement, and the Clos `throughput_1vc` figure predates it.
+  both builds, as did `latency` and `throughput_1vc`, and `adaptive_detour`
+  and `up_balance` passed. Clos `faults` and `bad_neighbor_links_up` last
+  passed on an earlier tree of the credit advertisement.
   `single_9`, `random` and dragonfly `faults` and `bad_neighbor_links_up`
   have not run at radix 64 since the credit advertisement.
 - `make pnr` has laid out two of the radix-16 tile's blocks (congestion and

@@ -70,8 +70,8 @@ The test command is `make ci`. It runs the targets below, in this order:
 | --- | --- |
 | `make lint` | Verilator `-Wall` on the radix-64 tile and the radix-4 router, and slang on the radix-64 router, in both builds. Waivers are in `lint/verilator.vlt`, each with its reason |
 | `make test` | Builds one testbench binary per configuration, with line coverage and cover points, and runs `dv/tests.list`: the router tests at radix 4 and 16, the unit testbenches of the input buffer with the ingress checker, the route unit, and the switch with the output port, and the register header check, which reads and writes every register of `sw/okr_regs.h` at the header's address. Builds and tests share one job pool |
+| `make coverage` | Merges the line coverage and cover points of the tests that passed in the last `make test` (no second build) and reports lines, branches and cover points per unit against `doc/test_plan.rst`. It fails when a target is missed or a cover point is never hit |
 | `make elab` | Yosys reads the radix-64 tile, the radix-64 top with the tile as a black box, and the whole radix-4 router, and fails on latches, combinational loops, undriven or multiply driven nets and initial values |
-| `make coverage` | Merges the line coverage and cover points of the tests that passed in the last `make test` (no second build) and reports lines, branches and cover points per unit against `doc/test_plan.rst`. While the targets are missed it fails only when it cannot run |
 | `make formal` | Runs every SymbiYosys task of `formal/` side by side and prints one line each, with its wall and CPU seconds, then the totals. An undecided or timed-out task fails |
 | `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the committed tree and runs its one named test |
 
@@ -89,10 +89,13 @@ Other targets, outside CI:
 of the selected tests for a seed sweep. Tools: Verilator 5, slang, Yosys
 with `read_slang`, SymbiYosys with Bitwuzla, ccache, Python 3, and for
 `make synth` and `make pnr` the OpenROAD flow with ASAP7. `.ci/run` installs
-what is missing and runs `make ci`. On this tree its test builds took
-8,000 CPU seconds (the radix-16 builds 5,300 of them), the tests 4,100 and
-the formal tasks 1,900, and the whole target took over an hour on 8 cores
-shared with other work.
+what is missing and runs `make ci`. On this tree a clean clone took 42.7
+minutes on 8 cores shared with other work (load 15 to 20 during the test
+builds), and 146 CPU minutes. The test builds took 3,300 CPU seconds, because
+the radix-16 testbenches link one tile library per build variant instead of
+a flat router with the tile's code emitted once per tile. The formal tasks
+took 1,332 CPU seconds and 378 seconds of wall time, and the build folder
+ended at 772 MB.
 
 ## Measured results
 
@@ -118,9 +121,9 @@ requirements' figures.
 | Port ready again after a link-down under full load | none set (testbench bound 8 cycles) | 3 cycles after `link_up_i` falls, no good packet lost | `make test` (`link_flap`) |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
-| Deliberate test bugs caught | every mutant not waived | 30 rows are in play (M01 to M31 without the waived M16), each with one named test, and CI runs all 30. M01 to M09, M11 to M15 and M17 to M23 were killed by their named tests on the final tree. M10 survived its earlier test after the input buffer change and now names `ibuf_df/link_down`, which kills it (run on a copy). M24 is killed by `swout_df/drain_burst` and by `make formal` (`col_buf:drain_bound`) | `make mutants` |
-| Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines and 98.5% of branches for the design, every unit at 98.7% of lines and 93.8% of branches or more, 85 of 86 cover points hit | `make coverage` |
-| Formal proofs, radix 4 | every task proved | 19 properties proved by k-induction and 3 cover checks reached, see below, in one run of the target's script with three tasks at a time | `make formal` |
+| Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each in a clean `make ci`. M24 is also caught by `make formal` (`col_buf:drain_bound`) | `make mutants` |
+| Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.9% of lines and 99.0% of branches for the design, every unit at 99.6% of lines and 96.6% of branches or more, 86 of 86 cover points hit, over 302 tests | `make coverage` |
+| Formal proofs, radix 4 | every task proved | 19 properties proved by k-induction and 3 cover checks reached, see below, in 378 seconds and 1,332 CPU seconds on 8 cores | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
 | Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Route: setup +3 ps (slow) and hold +11 ps (fast) after global routing with no overflow, detailed routing not finished. Other blocks not laid out yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset (499,416 cells) | `make gls_reset` |
@@ -184,24 +187,18 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
 - The specification gives no upper bound for `ready_o` rising after a
   session ends. The router tests check their own bound of 8 cycles and
   measure 3.
-- `make coverage` runs in CI on the data of `make test` and reports, but
-  fails only when it cannot run, because one cover point of the test plan is
-  never hit: a header overrun on a VC in discard-to-last
-  (`okr_ingress_cover.overrun_hdr_discard_c`). The line and branch targets
-  are met, see the results above.
-- `make ci` is far over its half-hour aim. The test builds with coverage
-  take 8,000 CPU seconds, a quarter of it for the radix-16 register
-  testbench alone, and every mutant is built again. On a 2-core machine the
-  whole target would take well over two hours.
+- `make ci` took 42.7 minutes on 8 cores shared with other work, above its
+  half-hour aim, and was not timed on an idle machine. Its 146 CPU minutes
+  put a 2-core machine at an estimated 85 minutes (half the CPU time plus
+  the serial lint and the longest formal task), which has not been measured.
 - `make formal` is over its share of CI, which is about 3 minutes on 8
-  cores and 900 CPU seconds. Its script ran every task of this tree three at
-  a time on a machine shared with other work (load about 20 on 8 cores), and
-  all passed in 1,353 CPU seconds and 23 minutes. The three rx credit tasks
-  take 721 of them (`rx_credit:pool` 388, `rx_credit:conservation` 199 and
-  `rx_credit:residue` 134), and `sw_alloc:bound` takes 272. On 8 idle cores
-  the target takes about as long as `rx_credit:pool`, over 6 minutes. The tx
-  credit tasks now prove at depth 4, which cut them from 189 to 127 CPU
-  seconds. These did not help and are not used: abc pdr on `rx_credit:pool`, `rx_credit:conservation` and
+  cores and 900 CPU seconds. In the clean `make ci` above it took 378
+  seconds and 1,332 CPU seconds, eight tasks at a time. The three rx credit
+  tasks take 696 of them (`rx_credit:pool` 363, `rx_credit:conservation` 196
+  and `rx_credit:residue` 137), and `sw_alloc:bound` takes 266, so the wall
+  time is set by `rx_credit:pool`. The tx credit tasks now prove at depth 4,
+  which cut them from 189 to 127 CPU seconds. These did not help and are
+  not used: abc pdr on `rx_credit:pool`, `rx_credit:conservation` and
   `sw_alloc:bound` (no result after 278 to 340 CPU seconds), yices on the
   three rx credit tasks (no result after 166 to 386 CPU seconds), depth 3
   for `rx_credit:conservation`, and a check of one freely chosen VC in it

@@ -1521,6 +1521,8 @@ module tb_router #(
         @(posedge clk);
         waited++;
       end
+      if (waited == 50000)
+        dv_error($sformatf("router not quiet after 50000 cycles: %0d packets pending", sb.pending));
       wait_cycles(16);
     endtask
 
@@ -3017,11 +3019,11 @@ module tb_router #(
                                   cfg.name(), bad_count, bad_flits, owned));
       if (bad_count == 0) dv_error("no packet was sent without credits");
 
-      // The output resumes
+      // The output resumes, and the spare traffic stops so that the router can go quiet
       tx_agents[stuck].policy = CreditImmediate;
-      wait_quiet();
+      wait_cycles(500);
       spare_stop = 1'b1;
-      wait_cycles(2);
+      wait_quiet();
       drain_and_check();
     endtask
 

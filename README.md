@@ -167,12 +167,6 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   got 31 flits in the window, exactly the testbench's floor of half the fair
   share (the dragonfly's least-served input got 42). Only seed 1 has run, so
   another seed may fall below the floor.
-- The router testbench's wait for a quiet router (every packet out and
-  every credit home) gives up after 50,000 cycles without an error, and the
-  test goes on. A test that checks its figures after such a wait, such as
-  `adaptive_detour`, could then measure with traffic left from its previous
-  phase. It has not been made an error yet, because every router test would
-  have to be run again with it.
 - Design review R4-4: a packet kept in the tx queue across a link-down
   still stops its port while the downstream keeps a residue above 247 slots.
   The timers of the port's other VCs hold meanwhile, so only the kept VC

@@ -228,17 +228,19 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   reached 50 seeds, because one seed takes 2 to 4 minutes there. `faults`
   and `commit` at radix 4, and the route and switch unit sweeps (50 seeds
   each, no failure), predate the link session change.
-- `make accept` last ran on the tree before the watchdog hold for a kept
-  first flit, the input buffer's slot count parameter and the simulation
-  checks of rx and tx credit conservation, and no radix-64 run has been made
-  since those changes. On that tree, each run from the binary of its build
-  with the runner's command line, `throughput`, `bad_neighbor`,
-  `stuck_output`, `stuck_link_down`, `stuck_resume` and `hotspot` passed in
-  both builds, as did `latency` and `throughput_1vc`, and `adaptive_detour`
-  and `up_balance` passed. Clos `faults` and `bad_neighbor_links_up` last
-  passed on an earlier tree of the credit advertisement.
-  `single_9`, `random` and dragonfly `faults` and `bad_neighbor_links_up`
-  have not run at radix 64 since the credit advertisement.
+- `make accept` has not run whole on this tree. On this tree (with the
+  watchdog hold for a kept first flit, the input buffer's slot count
+  parameter, the simulation checks of rx and tx credit conservation and the
+  router testbench's failing quiet wait) we ran, through the runner, dragonfly
+  `latency`, `bad_neighbor` and `adaptive_detour` and Clos `bad_neighbor` and
+  `stuck_output`, and all passed with the figures of the table. The other
+  figures of the table come from the tree just before those changes, on
+  which `throughput`, `stuck_link_down`, `stuck_resume`, `hotspot`,
+  `throughput_1vc` and `latency` passed in both builds and `up_balance` in
+  the Clos build. Clos `faults` and `bad_neighbor_links_up` last passed on an
+  earlier tree of the credit advertisement. `single_9`, `random` and
+  dragonfly `faults` and `bad_neighbor_links_up` have not run at radix 64
+  since the credit advertisement.
 - `make pnr` has laid out two of the radix-16 tile's blocks (congestion and
   port CSR), both in the dragonfly build. The partition comes from one
   synthesis of the radix-16 tile with its units kept, run by hand with the

@@ -89,13 +89,13 @@ Other targets, outside CI:
 of the selected tests for a seed sweep. Tools: Verilator 5, slang, Yosys
 with `read_slang`, SymbiYosys with Bitwuzla, ccache, Python 3, and for
 `make synth` and `make pnr` the OpenROAD flow with ASAP7. `.ci/run` installs
-what is missing and runs `make ci`. On this tree a clean clone took 42.7
-minutes on 8 cores shared with other work (load 15 to 20 during the test
-builds), and 146 CPU minutes. The test builds took 3,300 CPU seconds, because
-the radix-16 testbenches link one tile library per build variant instead of
-a flat router with the tile's code emitted once per tile. The formal tasks
-took 1,332 CPU seconds and 378 seconds of wall time, and the build folder
-ended at 772 MB.
+what is missing and runs `make ci`. On this tree a clean clone took 39.9
+minutes and 158 CPU minutes on 8 cores that also ran a layout and two
+radix-64 simulations (load 8 to 12). The test builds took 3,280 CPU
+seconds, because the radix-16 testbenches link one tile library per build
+variant instead of a flat router with the tile's code emitted once per tile.
+The formal tasks took 524 seconds and 1,441 CPU seconds, and the build
+folder ended at 772 MB.
 
 ## Measured results
 
@@ -123,7 +123,7 @@ requirements' figures.
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
 | Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each in a clean `make ci`. M24 is also caught by `make formal` (`col_buf:drain_bound`) | `make mutants` |
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.9% of lines and 99.0% of branches for the design, every unit at 99.6% of lines and 96.6% of branches or more, 86 of 86 cover points hit, over 302 tests | `make coverage` |
-| Formal proofs, radix 4 | every task proved | 19 properties proved by k-induction and 3 cover checks reached, see below, in 378 seconds and 1,332 CPU seconds on 8 cores | `make formal` |
+| Formal proofs, radix 4 | every task proved | 19 properties proved by k-induction and 3 cover checks reached, see below, in 378 to 524 seconds and 1,332 to 1,441 CPU seconds on 8 cores | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
 | Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Route: setup +3 ps (slow) and hold +11 ps (fast) after global routing with no overflow, detailed routing not finished. Other blocks not laid out yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset (499,416 cells) | `make gls_reset` |
@@ -181,13 +181,13 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
 - The specification gives no upper bound for `ready_o` rising after a
   session ends. The router tests check their own bound of 8 cycles and
   measure 3.
-- `make ci` took 42.7 minutes on 8 cores shared with other work, above its
-  half-hour aim, and was not timed on an idle machine. Its 146 CPU minutes
-  put a 2-core machine at an estimated 85 minutes (half the CPU time plus
+- `make ci` took 39.9 minutes on 8 cores shared with other work, above its
+  half-hour aim, and was not timed on an idle machine. Its 158 CPU minutes
+  put a 2-core machine at an estimated 90 minutes (half the CPU time plus
   the serial lint and the longest formal task), which has not been measured.
 - `make formal` is over its share of CI, which is about 3 minutes on 8
-  cores and 900 CPU seconds. In the clean `make ci` above it took 378
-  seconds and 1,332 CPU seconds, eight tasks at a time. The three rx credit
+  cores and 900 CPU seconds. In a clean `make ci` it took 378 to 524
+  seconds and 1,332 to 1,441 CPU seconds, eight tasks at a time. The three rx credit
   tasks take 696 of them (`rx_credit:pool` 363, `rx_credit:conservation` 196
   and `rx_credit:residue` 137), and `sw_alloc:bound` takes 266, so the wall
   time is set by `rx_credit:pool`. The tx credit tasks now prove at depth 4,

@@ -231,16 +231,17 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
 - `make accept` has not run whole on this tree. On this tree (with the
   watchdog hold for a kept first flit, the input buffer's slot count
   parameter, the simulation checks of rx and tx credit conservation and the
-  router testbench's failing quiet wait) we ran, through the runner, dragonfly
-  `latency`, `bad_neighbor` and `adaptive_detour` and Clos `bad_neighbor` and
-  `stuck_output`, and all passed with the figures of the table. The other
-  figures of the table come from the tree just before those changes, on
-  which `throughput`, `stuck_link_down`, `stuck_resume`, `hotspot`,
-  `throughput_1vc` and `latency` passed in both builds and `up_balance` in
-  the Clos build. Clos `faults` and `bad_neighbor_links_up` last passed on an
-  earlier tree of the credit advertisement. `single_9`, `random` and
-  dragonfly `faults` and `bad_neighbor_links_up` have not run at radix 64
-  since the credit advertisement.
+  router testbench's failing quiet wait) we ran `bad_neighbor`,
+  `throughput`, `stuck_link_down`, `stuck_resume` and `hotspot` in both
+  builds, dragonfly `latency` and `adaptive_detour` and Clos `stuck_output`,
+  with the runner's command line, and all passed with the figures of the
+  table. The other figures come from the tree just before those changes, on
+  which `throughput_1vc` and Clos `latency` passed in both builds and
+  `up_balance` and dragonfly `stuck_output` passed. Clos `faults` and
+  `bad_neighbor_links_up` last passed on an earlier tree of the credit
+  advertisement. `single_9`, `random` and dragonfly `faults` and
+  `bad_neighbor_links_up` have not run at radix 64 since the credit
+  advertisement.
 - `make pnr` has laid out two of the radix-16 tile's blocks (congestion and
   port CSR), both in the dragonfly build. The partition comes from one
   synthesis of the radix-16 tile with its units kept, run by hand with the
@@ -268,8 +269,9 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   for `OKR_BLOCK=sw_alloc` by hand (`syn/pnr.mk`, outside a make target):
   the floorplan's STA at the slow corner gives a worst setup slack of +23
   ps, against -1,479 ps with the even split. The row buffer's floorplan,
-  timed with the same budgets, gives +185 ps. Neither block has been laid
-  out with them.
+  timed with the same budgets, gives +185 ps. A `make pnr` run of the allocator
+  with them reached detailed routing and was stopped there, with 469 routing
+  violations left in its third pass, so neither block has a layout figure.
 - The same hand run for `OKR_BLOCK=ingress` gives +70 ps at `rel_o.valid`
   and a worst of +11 ps at `disc_o.open` (from `cfg_i`) at the floorplan,
   where an earlier unit synthesis had shown -62 ps at `rel_o.valid`. The

@@ -99,9 +99,7 @@ defined in ``okr_pkg``.
      - logic
      - Level interrupt
 
-All outputs are driven from registers, except that ``tx_flit_o.valid`` is
-also gated by ``link_up_i`` in the same cycle, so that no flit leaves while
-the link is down.
+Every output is driven from a register.
 
 Packets
 -------
@@ -294,7 +292,12 @@ error record has the outstanding count before the return in detail bits 15:8
 (255 if higher), the VC in bits 6:4 and the returned count in bits 3:0. A
 return with a count of zero, and every return outside a session, is ignored.
 
-``tx_flit_o.valid`` is low in every cycle in which ``link_up_i`` is low. At
+A flit is transferred in a cycle in which ``tx_flit_o.valid`` and
+``link_up_i`` are both high. The link layer ignores ``tx_flit_o`` while
+``link_up_i`` is low. Because ``tx_flit_o.valid`` comes from a register, it
+can be high in the first cycle with ``link_up_i`` low (never later, and never
+in the first cycle of a session). Such a flit has not left, and the router
+handles it like any flit that had not been sent when the link fell. At
 link-down a packet with at least one flit sent has the rest discarded and is
 counted once as tx link down. A packet that had started but sent nothing is
 not lost. It starts again in the next session against the new credits for its

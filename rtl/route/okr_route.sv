@@ -30,6 +30,7 @@ module okr_route #(
   localparam int unsigned ColBits = $clog2(NumCols);
   localparam int unsigned RankW = PortIdxW + 1;
   localparam int unsigned NumPicks = 3;
+  localparam int unsigned NumStages = 4;
   localparam int unsigned TermIdxW = $clog2(TermEntries);
   localparam int unsigned SwitchIdxW = $clog2(SwitchEntries);
   localparam int unsigned GroupIdxW = $clog2(GroupEntries);
@@ -101,21 +102,11 @@ module okr_route #(
     logic             alt_try;   // the adaptive comparison applies
   } stage4_t;
 
-  typedef struct packed {
-    logic                 valid;
-    logic                 write;
-    logic                 bank;
-    table_e               table_sel;
-    logic [TableIdxW-1:0] index;
-    logic [CodeW-1:0]     code;
-  } access_t;
-
   stage1_t s1_d, s1_q;
   stage2_t s2_d, s2_q;
   stage3_t s3_d, s3_q;
   stage4_t s4_d, s4_q;
   route_rsp_t rsp_d, rsp_q;
-  access_t access_d, access_q;
 
   // PORT NUMBER HELPERS
   function automatic logic [PortW-1:0] cong_index(input logic [PortW-1:0] port);
@@ -299,85 +290,37 @@ module okr_route #(
   end
 
   // TABLES
-  logic lookup_group;
-  logic lookup_switch;
-  logic lookup_term;
-  logic [CodeW-1:0] group_code;
-  logic [CodeW-1:0] switch_code;
-  logic [CodeW-1:0] term_code;
-  logic [CodeW-1:0] group_access_code;
-  logic [CodeW-1:0] switch_access_code;
-  logic [CodeW-1:0] term_access_code;
-  logic [CodeW-1:0] write_code;
+  logic [NumStages-1:0] flight_valid;
+  logic [NumStages-1:0] flight_bank;
+  logic [CodeW-1:0] lookup_code;
 
-  assign lookup_group  = s1_q.valid && use_table && (table_sel == TableGroup);
-  assign lookup_switch = s1_q.valid && use_table && (table_sel == TableSwitch);
-  assign lookup_term   = s1_q.valid && use_table && (table_sel == TableTerm);
+  assign flight_valid = {s4_q.valid, s3_q.valid, s2_q.valid, s1_q.valid};
+  assign flight_bank  = {s4_q.bank, s3_q.bank, s2_q.bank, s1_q.bank};
 
-  okr_route_table #(
-      .Depth(GroupEntries)
-  ) u_group (
+  okr_route_store #(
+      .NumStages(NumStages)
+  ) u_store (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .lookup_i      (lookup_group),
+      .gcfg_i        (gcfg_i),
+      .lookup_i      (s1_q.valid && use_table),
+      .lookup_table_i(table_sel),
       .lookup_bank_i (s1_q.bank),
-      .lookup_index_i(group_field),
-      .lookup_code_o (group_code),
-      .access_i      (access_q.valid && (access_q.table_sel == TableGroup)),
-      .access_write_i(access_q.write),
-      .access_bank_i (access_q.bank),
-      .access_index_i(access_q.index[GroupIdxW-1:0]),
-      .access_code_i (access_q.code),
-      .access_code_o (group_access_code)
-  );
-
-  okr_route_table #(
-      .Depth(SwitchEntries)
-  ) u_switch (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .lookup_i      (lookup_switch),
-      .lookup_bank_i (s1_q.bank),
-      .lookup_index_i(switch_field[SwitchIdxW-1:0]),
-      .lookup_code_o (switch_code),
-      .access_i      (access_q.valid && (access_q.table_sel == TableSwitch)),
-      .access_write_i(access_q.write),
-      .access_bank_i (access_q.bank),
-      .access_index_i(access_q.index[SwitchIdxW-1:0]),
-      .access_code_i (access_q.code),
-      .access_code_o (switch_access_code)
-  );
-
-  okr_route_table #(
-      .Depth(TermEntries)
-  ) u_term (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .lookup_i      (lookup_term),
-      .lookup_bank_i (s1_q.bank),
-      .lookup_index_i(term_field),
-      .lookup_code_o (term_code),
-      .access_i      (access_q.valid && (access_q.table_sel == TableTerm)),
-      .access_write_i(access_q.write),
-      .access_bank_i (access_q.bank),
-      .access_index_i(access_q.index[TermIdxW-1:0]),
-      .access_code_i (access_q.code),
-      .access_code_o (term_access_code)
+      .lookup_index_i(table_index),
+      .lookup_code_o (lookup_code),
+      .flight_valid_i(flight_valid),
+      .flight_bank_i (flight_bank),
+      .tbl_wr_i      (tbl_wr_i),
+      .tbl_rd_i      (tbl_rd_i),
+      .tbl_rd_valid_o(tbl_rd_valid_o),
+      .tbl_rd_data_o (tbl_rd_data_o),
+      .busy_o        (busy_o)
   );
 
   // STAGE 2: SECDED
-  logic [CodeW-1:0] lookup_code;
   logic [EntryW-1:0] entry;
   logic entry_single;
   logic entry_double;
-
-  always_comb begin
-    case (s2_q.table_sel)
-      TableSwitch: lookup_code = switch_code;
-      TableTerm:   lookup_code = term_code;
-      default:     lookup_code = group_code;
-    endcase
-  end
 
   okr_secded_dec u_dec (
       .code_i  (lookup_code),
@@ -668,86 +611,12 @@ module okr_route #(
   assign events_o = events_q;
   assign err_o = err_q;
 
-  // CSR ACCESS
-  // The shadow bank is sampled with the request, and the RAM is reached a cycle later,
-  // in step with the lookup pipeline, so a lookup and an access never share a bank.
-  logic   rd_valid_q;
-  table_e rd_table_q;
-
-  okr_secded_enc u_enc (
-      .data_i(tbl_wr_i.data),
-      .code_o(write_code)
-  );
-
-  // The injection mask is applied after encoding, so software can plant any error pattern.
-  always_comb begin
-    access_d = '0;
-    access_d.bank = !gcfg_i.table_bank;
-    if (tbl_wr_i.valid) begin
-      access_d.valid     = 1'b1;
-      access_d.write     = 1'b1;
-      access_d.table_sel = tbl_wr_i.table_sel;
-      access_d.index     = tbl_wr_i.index;
-      access_d.code      = write_code ^ gcfg_i.inject_mask;
-    end else if (tbl_rd_i.valid) begin
-      access_d.valid     = 1'b1;
-      access_d.table_sel = tbl_rd_i.table_sel;
-      access_d.index     = tbl_rd_i.index;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      access_q   <= '0;
-      rd_valid_q <= 1'b0;
-      rd_table_q <= TableGroup;
-    end else begin
-      access_q   <= access_d;
-      rd_valid_q <= access_q.valid && !access_q.write;
-      if (access_q.valid && !access_q.write) begin
-        rd_table_q <= access_q.table_sel;
-      end
-    end
-  end
-
-  assign tbl_rd_valid_o = rd_valid_q;
-
-  always_comb begin
-    case (rd_table_q)
-      TableGroup:  tbl_rd_data_o = group_access_code;
-      TableSwitch: tbl_rd_data_o = switch_access_code;
-      TableTerm:   tbl_rd_data_o = term_access_code;
-      default:     tbl_rd_data_o = '0;
-    endcase
-  end
-
-  // BANK BUSY
-  // Registered, so that the bank select from the configuration tree does not run straight
-  // through to the port.
-  logic busy_d;
-  logic busy_q;
-
-  assign busy_d = (s1_q.valid && (s1_q.bank != gcfg_i.table_bank))
-               || (s2_q.valid && (s2_q.bank != gcfg_i.table_bank))
-               || (s3_q.valid && (s3_q.bank != gcfg_i.table_bank))
-               || (s4_q.valid && (s4_q.bank != gcfg_i.table_bank));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q <= 1'b0;
-    end else begin
-      busy_q <= busy_d;
-    end
-  end
-
-  assign busy_o = busy_q;
-
   // UNUSED CONFIGURATION
   logic unused_cfg;
 
-  assign unused_cfg = ^{gcfg_i.cong_thresh, gcfg_i.clos_weight, cfg_i.port_reset, cfg_i.legal_vcs,
-                        cfg_i.dest_limit, cfg_i.ds_reserve, cfg_i.ds_shared, cfg_i.wdog_timeout,
-                        cfg_i.open_timeout, cfg_i.leak_timeout, cfg_i.drain_clear};
+  assign unused_cfg = ^{cfg_i.port_reset, cfg_i.legal_vcs, cfg_i.dest_limit, cfg_i.ds_reserve,
+                        cfg_i.ds_shared, cfg_i.wdog_timeout, cfg_i.open_timeout, cfg_i.leak_timeout,
+                        cfg_i.drain_clear};
 
   // ASSERTIONS
   `OKR_ASSERT(fixed_latency_a, req_i.valid |-> ##RouteLatency rsp_o.valid)
@@ -756,11 +625,7 @@ module okr_route #(
   `OKR_ASSERT(rsp_ok_a, rsp_o.valid |-> (rsp_o.ok == (rsp_o.cause == CauseNone)))
   `OKR_ASSERT(rsp_port_a,
               rsp_o.ok |-> ((32'(rsp_o.out_row) < NumRows) && (32'(rsp_o.out_col) < NumCols)))
-  `OKR_ASSERT(one_table_a, $onehot0({lookup_group, lookup_switch, lookup_term}))
-  `OKR_ASSERT(one_access_a, !(tbl_wr_i.valid && tbl_rd_i.valid))
-  `OKR_ASSERT(no_write_busy_a, tbl_wr_i.valid |-> !busy_d && !busy_q)
   `OKR_ASSERT(ecc_exclusive_a, !(s3_q.corrected && s3_q.uncorrectable))
   `OKR_ASSERT_KNOWN(rsp_valid_known_a, rsp_o.valid)
-  `OKR_ASSERT_KNOWN(busy_known_a, busy_o)
 
 endmodule

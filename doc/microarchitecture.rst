@@ -211,6 +211,10 @@ registered: in each cycle it shows whether, in the cycle before, a lookup in
 flight had sampled the bank that was then the shadow. A commit does not copy the tables, so software
 rewrites the new shadow bank.
 
+The tables, their APB access path and the busy flag are placed in
+``okr_route_store``. The lookup pipeline in ``okr_route`` gives it the table,
+bank and index of each lookup and the bank that each stage in flight sampled.
+
 Entries carry six SECDED check bits. A single-bit error is corrected, counted
 and logged, and a double-bit error discards the packet with its own cause.
 Only the table that a lookup uses is read, so only its errors are reported.

@@ -193,9 +193,17 @@ header and marks the packet old once they are three behind those of the
 current time, as the row buffer does. A packet released already 512 cycles
 old is marked at its release. An old packet leaves on the row bus with a
 stamp 512 cycles before the current time, so the switch ranks it with the
-oldest. The stamp of a packet whose tail arrives more than 1,023 cycles after
-its header has wrapped before release, so such a packet can still rank as
-young.
+oldest.
+
+A packet whose tail comes about 1,024 cycles or more after its header
+(possible with ``OPEN_TIMEOUT`` above 1,023 or at 0) is released with a
+wrapped stamp. Each input VC therefore keeps the top two bits of the time of
+its open packet's header write, which is the time of the stamp, and marks the
+packet in the same way while it is open. The mark goes with the closed
+packet, and a marked packet is released old. A packet that is not marked by
+its tail is less than 768 cycles old at that point, and the checker decides a
+closed packet well within the 256 cycles left, so every packet released 512
+cycles or more after its header leaves the buffer old.
 
 Route unit
 ----------

@@ -35,9 +35,11 @@ module okr_inbuf #(
   localparam int unsigned SlotIdxW = BankW + BankSizeW;  // slot number bits, zero above
   localparam int unsigned BankCountW = $clog2(BankSize + 1);
   localparam int unsigned ChainW = 2 * SlotW + LenW;
+  localparam int unsigned ClosedW = ChainW + 1;  // chain and open-age mark
   localparam int unsigned ClosedDepth = 8;
   localparam int unsigned ClosedCountW = $clog2(ClosedDepth + 1);
   localparam int unsigned DescW = $bits(pkt_desc_t) + VcW;
+  localparam int unsigned EpochW = 2;  // top bits of the arrival stamp
 
   // READ REGISTER (from the scheduler)
   logic rd_valid;
@@ -302,13 +304,43 @@ module okr_inbuf #(
     end
   end
 
+  // OPEN PACKET AGE
+  // A packet held open for 1,024 cycles or more has a wrapped stamp at its release. Each VC
+  // keeps the top two time bits of its header write, the cycle of the stamp, and marks the
+  // packet once they are three behind, at an age between 513 and 1,023. The mark is taken at
+  // the tail. That is enough because the checker releases a closed packet far sooner than the
+  // 256 cycles it would need to pass that window unmarked.
+  logic [EpochW-1:0] now_epoch;
+  logic [NumVcs-1:0][EpochW-1:0] open_epoch_q;
+  logic [NumVcs-1:0] open_old_q;
+  logic close_old;
+
+  assign now_epoch = now_i[TimeW-1-:EpochW];
+  assign close_old = !wr_starts && open_old_q[wr_i.vc];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_epoch_q <= '0;
+      open_old_q   <= '0;
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (alloc && wr_starts && wr_i.vc == VcW'(v)) begin
+          open_epoch_q[v] <= now_epoch;
+          open_old_q[v]   <= 1'b0;
+        end else if (now_epoch - open_epoch_q[v] == EpochW'(3)) begin
+          open_old_q[v] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // CLOSED PACKETS
   // Closed packets of each input VC wait in order for the release or discard decision.
   logic [NumVcs-1:0] closed_push;
   logic [NumVcs-1:0] closed_pop;
   logic [NumVcs-1:0] closed_ready;
   logic [NumVcs-1:0] closed_valid;
-  logic [NumVcs-1:0][ChainW-1:0] closed_data;
+  logic [NumVcs-1:0][ClosedW-1:0] closed_data;
   logic [NumVcs-1:0][ClosedCountW-1:0] unused_closed_count;
 
   for (genvar v = 0; v < NumVcs; v++) begin : gen_closed
@@ -318,13 +350,13 @@ module okr_inbuf #(
 
     okr_fifo #(
         .Depth(ClosedDepth),
-        .Width(ChainW)
+        .Width(ClosedW)
     ) u_closed (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (closed_push[v]),
         .in_ready_o (closed_ready[v]),
-        .in_data_i  ({close_head, wr_slot, close_len}),
+        .in_data_i  ({close_head, wr_slot, close_len, close_old}),
         .out_valid_o(closed_valid[v]),
         .out_ready_i(closed_pop[v]),
         .out_data_o (closed_data[v]),
@@ -337,8 +369,9 @@ module okr_inbuf #(
   logic [SlotW-1:0] rel_tail;
   logic [LenW-1:0] rel_len;
   logic [QueueIdxW-1:0] rel_queue;
+  logic rel_open_old;
 
-  assign {rel_head, rel_tail, rel_len} = closed_data[rel_i.vc];
+  assign {rel_head, rel_tail, rel_len, rel_open_old} = closed_data[rel_i.vc];
   assign rel_queue = {rel_i.desc.out_vc, rel_i.desc.out_col[ColIdxW-1:0]};
 
   // DISCARD
@@ -347,8 +380,10 @@ module okr_inbuf #(
   logic [SlotW-1:0] closed_disc_head;
   logic [SlotW-1:0] closed_disc_tail;
   logic [ LenW-1:0] unused_disc_len;
+  logic             unused_disc_old;
 
-  assign {closed_disc_head, closed_disc_tail, unused_disc_len} = closed_data[disc_i.vc];
+  assign {closed_disc_head, closed_disc_tail, unused_disc_len, unused_disc_old} =
+      closed_data[disc_i.vc];
   assign disc_head = disc_i.open ? open_head_q[disc_i.vc] : closed_disc_head;
   assign disc_tail = !disc_i.open ? closed_disc_tail
       : (wr_joins_disc ? wr_slot : open_tail_q[disc_i.vc]);
@@ -503,19 +538,15 @@ module okr_inbuf #(
   // A packet can wait here longer than its arrival stamp takes to wrap. It is marked old
   // while its age is between 512 and 1023, and then leaves with a stamp 512 cycles back,
   // so the switch ranks it as old rather than young.
-  localparam int unsigned EpochW = 2;
-
   logic [     Slots-1:0][EpochW-1:0] slot_epoch_q;
   logic [     Slots-1:0]             slot_old_q;
   logic [QueueCount-1:0]             cur_old_q;
   logic                              rel_old;
   logic                              out_old;
   logic [     TimeW-1:0]             rel_age;
-  logic [    EpochW-1:0]             now_epoch;
 
-  assign now_epoch = now_i[TimeW-1-:EpochW];
-  assign rel_age   = now_i - rel_i.desc.arrival;
-  assign rel_old   = rel_age[TimeW-1];
+  assign rel_age = now_i - rel_i.desc.arrival;
+  assign rel_old = rel_age[TimeW-1] || rel_open_old;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -703,5 +734,80 @@ module okr_inbuf #(
   `OKR_ASSERT(header_len_a, out_valid_q && out_first_q |-> out_last_q == (hdr_desc.len == LenW'(1)))
   `OKR_ASSERT_KNOWN(row_valid_known_a, row_o.valid)
   `OKR_ASSERT_KNOWN(free_valid_known_a, {free_o[0].valid, free_o[1].valid})
+
+`ifndef OKR_NO_ASSERT
+  // True age
+  // The cycle of each header write follows its packet to the row bus. A packet whose true
+  // age is 512 or more must be released old and leave with a stamp in the old range, and a
+  // younger one with a stamp no younger than itself.
+  localparam int unsigned CycleW = 32;
+  localparam int unsigned ClosedPtrW = $clog2(ClosedDepth);
+
+  logic [CycleW-1:0] check_cycle_q;
+  logic [NumVcs-1:0][CycleW-1:0] check_open_q;
+  logic [CycleW-1:0] check_closed_q[NumVcs][ClosedDepth];
+  logic [NumVcs-1:0][ClosedPtrW-1:0] check_push_ptr_q;
+  logic [NumVcs-1:0][ClosedPtrW-1:0] check_pop_ptr_q;
+  logic [CycleW-1:0] check_slot_q[Slots];
+  logic [CycleW-1:0] check_queue_q[QueueCount];
+  logic [CycleW-1:0] check_row_q;
+  logic [CycleW-1:0] check_close;
+  logic [CycleW-1:0] check_rel;
+  logic [CycleW-1:0] check_out;
+  logic [CycleW-1:0] check_rel_age;
+  logic [CycleW-1:0] check_row_age;
+  logic [CycleW-1:0] check_row_floor;
+  logic [TimeW-1:0] check_row_rank;
+
+  assign check_close = wr_starts ? check_cycle_q : check_open_q[wr_i.vc];
+  assign check_rel = check_closed_q[rel_i.vc][check_pop_ptr_q[rel_i.vc]];
+  assign check_out = out_first_q ? check_slot_q[out_slot_q[SlotIdxW-1:0]]
+      : check_queue_q[out_queue_q];
+  assign check_rel_age = check_cycle_q - check_rel;
+  assign check_row_age = check_cycle_q - check_row_q;
+  assign check_row_floor = check_row_age < CycleW'(512) ? check_row_age : CycleW'(512);
+  assign check_row_rank = now_i - row_side_q.arrival;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_cycle_q    <= '0;
+      check_open_q     <= '0;
+      check_push_ptr_q <= '0;
+      check_pop_ptr_q  <= '0;
+      check_row_q      <= '0;
+    end else begin
+      check_cycle_q <= check_cycle_q + 1'b1;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (alloc && wr_starts && wr_i.vc == VcW'(v)) begin
+          check_open_q[v] <= check_cycle_q;
+        end
+        if (closed_push[v]) begin
+          check_push_ptr_q[v] <= check_push_ptr_q[v] + 1'b1;
+        end
+        if (closed_pop[v]) begin
+          check_pop_ptr_q[v] <= check_pop_ptr_q[v] + 1'b1;
+        end
+      end
+      if (out_valid_q) begin
+        check_row_q <= check_out;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (close) begin
+      check_closed_q[wr_i.vc][check_push_ptr_q[wr_i.vc]] <= check_close;
+    end
+    if (rel_i.valid) begin
+      check_slot_q[rel_head[SlotIdxW-1:0]] <= check_rel;
+    end
+    if (out_valid_q && out_first_q) begin
+      check_queue_q[out_queue_q] <= check_slot_q[out_slot_q[SlotIdxW-1:0]];
+    end
+  end
+
+  `OKR_ASSERT(release_old_a, rel_i.valid && check_rel_age >= CycleW'(512) |-> rel_old)
+  `OKR_ASSERT(row_age_a, row_valid_q |-> CycleW'(check_row_rank) >= check_row_floor)
+`endif
 
 endmodule

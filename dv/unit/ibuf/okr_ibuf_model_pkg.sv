@@ -136,6 +136,8 @@ package okr_ibuf_model_pkg;
     logic [31:0] hdr;
     longint hdr_cycle;  // cycle the header was checked
     longint rel_cycle;  // cycle of the release
+    longint row_cycle;  // cycle of the header on the row bus
+    int stamp_age;  // age that the header's row-bus stamp gives at row_cycle
     logic [FlitW-1:0] flits[$];  // flits written, in order
     int received;
     bit last_written;
@@ -160,6 +162,8 @@ package okr_ibuf_model_pkg;
       route_in = 1'b0;
       decided = 1'b0;
       released = 1'b0;
+      row_cycle = -1;
+      stamp_age = -1;
     endfunction
   endclass
 
@@ -890,15 +894,16 @@ package okr_ibuf_model_pkg;
     endfunction
 
     function void check_row(int_flit_t row);
-      int        queue_index;
-      int        col;
-      int        vc;
-      int_flit_t exp;
-      pkt_c      pkt;
-      bit        old_sure;
-      bit        old_maybe;
-      bit        stamped_old;
-      int        offset;
+      int                    queue_index;
+      int                    col;
+      int                    vc;
+      int_flit_t             exp;
+      pkt_c                  pkt;
+      bit                    old_sure;
+      bit                    old_maybe;
+      bit                    stamped_old;
+      int                    offset;
+      logic      [TimeW-1:0] stamp_age;
       col = int'(row.side.out_col);
       vc  = int'(row.side.out_vc);
       if (col >= int'(num_cols)) begin
@@ -913,6 +918,11 @@ package okr_ibuf_model_pkg;
       end
       exp = exp_row[queue_index].pop_front();
       pkt = exp_row_pkt[queue_index].pop_front();
+      if (row.side.first) begin
+        stamp_age     = TimeW'(cyc - longint'(row.side.arrival));
+        pkt.row_cycle = cyc;
+        pkt.stamp_age = int'(stamp_age);
+      end
 
       // Stamp of an old packet
       old_sure = old_between(pkt, OldAge + OldSlack, pkt.rel_cycle + OldSlack, cyc - OldSlack);

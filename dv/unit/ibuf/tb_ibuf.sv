@@ -1933,6 +1933,95 @@ module tb_ibuf #(
     final_checks("hazards");
   endtask
 
+  // PACKETS HELD OPEN PAST THE STAMP'S WRAP
+  // With the open-packet timeout off, each round holds five packets open for exactly the gaps
+  // below, at header times of different phases, and sends a 1-flit packet behind each of them.
+  // Background 1-flit packets on another VC keep clear of those flit times, so every gap is
+  // exact. A header whose true age is 512 or more must leave with a stamp in the old range,
+  // and any other header with its true age.
+  task automatic test_open_long();
+    port_cfg_t        c;
+    pkt_spec_t        p;
+    int               gaps       [5];
+    int               lens       [5];
+    int               delays     [5];
+    int               busy       [int];
+    int               last_time;
+    int               background;
+    int               true_age;
+    int               held;
+    logic      [19:0] dest;
+    c = default_cfg();
+    c.open_timeout = '0;
+    start_test(c);
+    gaps = '{1023, 1024, 1500, 2100, 700};
+    lens = '{2, 2, 4, 3, 2};
+    background = legal_vc(5);
+
+    for (int round = 0; round < 2; round++) begin
+      busy.delete();
+      last_time = 0;
+      for (int i = 0; i < 5; i++) begin
+        delays[i] = 20 + 61 * i + 131 * round;
+        p = spec(legal_vc(i), DestBase + 20'(16 * round + i), lens[i]);
+        p.delay = delays[i];
+        p.spacing = gaps[i] / (lens[i] - 1);
+        enqueue(p);
+        enqueue(spec(legal_vc(i), DestBase + 20'(16 * round + 8 + i), 1));
+        for (int k = 0; k < lens[i]; k++) busy[delays[i]+k*p.spacing] = 1;
+        busy[delays[i]+gaps[i]+1] = 1;
+        if (delays[i] + gaps[i] + 1 > last_time) last_time = delays[i] + gaps[i] + 1;
+      end
+      for (int t = 5; t < last_time; t += 23) begin
+        if (busy.exists(t) || busy.exists(t - 1) || busy.exists(t + 1)) continue;
+        p = spec(background, DestBase + 20'h40 + 20'(t % 64), 1);
+        p.delay = t;
+        enqueue(p);
+      end
+      wait_quiet(last_time + 2000, $sformatf("open_long round %0d", round));
+    end
+
+    // Gaps and row-bus ages, with the true age from the model's header cycle
+    held = 0;
+    foreach (model.all_pkts[n]) begin
+      pkt_c pkt;
+      pkt  = model.all_pkts[n];
+      dest = pkt.hdr[19:0];
+      if (!pkt.released || pkt.row_cycle < 0) begin
+        model.error($sformatf("open_long: packet %0d never reached the row bus", pkt.id));
+        continue;
+      end
+      true_age = int'(pkt.row_cycle - pkt.hdr_cycle);
+      if (dest >= DestBase && dest < DestBase + 32 && dest[3] == 1'b0) begin
+        if (int'(pkt.last_write_cycle - pkt.hdr_cycle) != gaps[dest[2:0]])
+          model.error($sformatf(
+                      "testbench: packet %0d held open %0d cycles, not %0d",
+                      pkt.id,
+                      pkt.last_write_cycle - pkt.hdr_cycle,
+                      gaps[dest[2:0]]
+                      ));
+        metrics.push_back($sformatf(
+                          "METRIC open_long gap=%0d release_age=%0d true_age=%0d stamp_age=%0d",
+                          pkt.last_write_cycle - pkt.hdr_cycle,
+                          pkt.rel_cycle - pkt.hdr_cycle,
+                          true_age,
+                          pkt.stamp_age
+                          ));
+        held++;
+      end
+      if (true_age >= OldAge ? pkt.stamp_age < OldAge : pkt.stamp_age < true_age)
+        model.error($sformatf(
+                    "open_long: packet %0d, %0d cycles after its header, leaves with a stamp %0d cycles old",
+                    pkt.id,
+                    true_age,
+                    pkt.stamp_age
+                    ));
+    end
+    if (held != 10) model.error($sformatf("open_long: %0d packets held open, 10 expected", held));
+    expect_only();
+    final_checks("open_long");
+  endtask
+
   // ZERO-LOAD TIMING
   task automatic test_latency();
     longint t0;
@@ -2254,6 +2343,7 @@ module tb_ibuf #(
       "overrun_open":     test_overrun_open();
       "overrun_discard":  test_overrun_discard();
       "random":           test_random(1'b0);
+      "open_long":        test_open_long();
       default:            model.error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

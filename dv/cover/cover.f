@@ -1,5 +1,6 @@
 dv/cover/okr_ingress_cover.sv
 dv/cover/okr_rx_acct_cover.sv
+dv/cover/okr_inbuf_cover.sv
 dv/cover/okr_route_cover.sv
 dv/cover/okr_tx_credit_cover.sv
 dv/cover/okr_out_vc_cover.sv

@@ -28,6 +28,14 @@ bind okr_rx_acct okr_rx_acct_cover #(
     .shared_q    (shared_q)
 );
 
+bind okr_inbuf okr_inbuf_cover u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rel_valid   (rel_i.valid),
+    .rel_open_old(rel_open_old),
+    .rel_age     (rel_age)
+);
+
 bind okr_route okr_route_cover u_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),

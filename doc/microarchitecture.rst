@@ -351,15 +351,25 @@ register. The first flit of a packet leaves two cycles after its read.
 The tx queue has three entries, which hold the output register and the two
 flits read behind it when the link falls. A flit read for the link has already
 left its column buffer and returned its column credit, so a packet that must
-start again keeps its flits here rather than reading them again. A read is issued only while the
-second entry is empty. An entry is live while its packet holds credits of the
-current session, and only a live head is sent, in a cycle with ``link_up_i``
-high and port reset clear. In a cycle with ``link_up_i`` low or port reset set,
-every entry loses its live mark, and:
+start again keeps its flits here rather than reading them again. A read is
+issued only while the second entry is empty. An entry is live while its packet
+holds credits of the current session, and it keeps or gains its live mark only
+in a cycle with ``link_up_i`` high and port reset clear.
 
-* A packet open at the pins is cut and counted once. The queue drops its later
-  flits up to the next first flit of that VC, and the allocator discards the
-  rest from the column buffer.
+Every tx field, valid included, comes from a register. The valid register
+holds whether the head is valid and live, so a head is shown only if the link
+was up and port reset clear in the cycle before. A shown head is sent in a
+cycle with ``link_up_i`` high, and only then is it popped, counted in
+``TX_FLITS`` and ``TX_PKTS`` and added to the watchdog's flits in flight. A
+head shown in the first cycle of link-down is ignored by the link layer and
+stays in the queue like every other flit that was not sent. In the first
+cycle of port reset the link is still up, so the head shown then is sent. In a
+cycle with ``link_up_i`` low or port reset set, every entry loses its live
+mark, and:
+
+* A packet still open at the pins after that cycle's flit is cut and counted
+  once. The queue drops its later flits up to the next first flit of that VC,
+  and the allocator discards the rest from the column buffer.
 * A first flit that was not sent stays in the queue with its packet length. In
   the next session it asks the start arbiter for its whole length, and the
   grant makes it and the flits of its packet behind it live. While such a flit
@@ -376,8 +386,8 @@ the interface document. Beside each VC's outstanding count the credit unit
 keeps the part taken by the VC's own packets in this session. It is cleared at
 link-up, rises at each start and falls by each return, clipped at zero. The
 watchdog itself counts each VC's flits in flight, which rise by each flit sent
-at the pins and fall by each return, clipped at zero, and are cleared at
-link-up. In a session a VC counts as busy while it has flits in flight, while
+at the pins (tx valid and ``link_up_i`` both high) and fall by each return,
+clipped at zero, and are cleared at link-up. In a session a VC counts as busy while it has flits in flight, while
 its allocator candidate does not fit its available credits, or while a kept
 first flit of the VC does not fit. The fit test ignores the shared-pool waiter
 and the tx queue's hold on starts, because both come from the port. Outside a

@@ -31,6 +31,8 @@ proc okr_delay {direction min max names} {
 # LINK PORTS
 # The link layer registers both directions at its side of the pins, so its
 # clock-to-output and the wire to the port take a fifth of the cycle each way.
+# Every link output, tx valid included, leaves a register, so no path runs from
+# a link input to a link output.
 okr_delay input $input_min 500 {rx_flit_i tx_credit_i link_up_i}
 okr_delay output -10 500 {rx_credit_o tx_flit_o ready_o}
 

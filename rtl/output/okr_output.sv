@@ -302,6 +302,7 @@ module okr_output #(
   // waiter or a packet kept from the last session come from the port and run no timer.
   // Outside a session every packet waiting runs the timer.
   logic [    NumVcs-1:0] vc_wait;
+  logic                  sent;
   logic [    NumVcs-1:0] sent_vc;
   logic [CreditCntW-1:0] return_count_q;
 
@@ -316,7 +317,7 @@ module okr_output #(
           vc_wait[v] |= buf_waiting[r][v];
         end
       end
-      sent_vc[v] = tx_flit_o.valid && (tx_flit_o.vc == VcW'(v));
+      sent_vc[v] = sent && (tx_flit_o.vc == VcW'(v));
     end
   end
 
@@ -459,7 +460,8 @@ module okr_output #(
   // TX PIPELINE
   // The grant reads the column buffer, the data is muxed the next cycle and goes to the tx
   // queue, whose head is the output register. A read is live only if link_up_i was high
-  // in the cycle of the grant.
+  // in the cycle of the grant. A flit counts as sent only in a cycle with tx valid and
+  // link_up_i both high.
   logic               rd_valid_q;
   logic               rd_live_q;
   logic [    VcW-1:0] rd_vc_q;
@@ -492,7 +494,6 @@ module okr_output #(
   assign rd_entry = rd_data[rd_row_q];
 
   // TX QUEUE
-  logic         sent;
   logic         sent_last;
   logic [VcW:0] cut_link_down;
   logic [VcW:0] cut_port_reset;
@@ -629,7 +630,9 @@ module okr_output #(
               + 32'(drop_drain)) <= 15)
   `OKR_ASSERT(tx_marks_a,
               rd_valid_q |-> (rd_entry[FlitW+1] == rd_first_q) && (rd_entry[FlitW] == rd_last_q))
-  `OKR_ASSERT(tx_link_up_a, tx_flit_o.valid |-> link_up_i && $past(link_up_i))
+  `OKR_ASSERT(tx_past_link_up_a, tx_flit_o.valid |-> $past(link_up_i))
+  `OKR_ASSERT(tx_link_fall_a, $fell(link_up_i) |=> !tx_flit_o.valid)
+  `OKR_ASSERT(tx_sent_a, sent == (tx_flit_o.valid && link_up_i))
   `OKR_ASSERT(replay_alone_a, replay_req |-> alloc_req == '0)
   `OKR_ASSERT_KNOWN(tx_valid_known_a, tx_flit_o.valid)
 
@@ -646,12 +649,12 @@ module okr_output #(
       tx_open_q <= '0;
     end else if (!link_up_i || port_reset) begin
       tx_open_q <= '0;
-    end else if (tx_flit_o.valid) begin
+    end else if (sent) begin
       tx_open_q[tx_flit_o.vc] <= !tx_flit_o.last;
     end
   end
 
-  `OKR_ASSERT(tx_no_interleave_a, tx_flit_o.valid |-> tx_flit_o.first == !tx_open_q[tx_flit_o.vc])
+  `OKR_ASSERT(tx_no_interleave_a, sent |-> tx_flit_o.first == !tx_open_q[tx_flit_o.vc])
 
   // A held discard request waits for at most NumVcs - 1 discard reads of other VCs, each
   // after at most one link read of the same column buffer.

@@ -72,15 +72,17 @@ module okr_tx_queue (
   end
 
   // HEAD OF THE QUEUE
-  // The head is sent only in a cycle with link_up_i high and only if its packet started in
-  // the session that is still up. A flit of a cut packet is dropped, and a first flit that
-  // waits for a new start is dropped whole by drain or port reset.
+  // A live head is shown at the pins, and it is sent in a cycle with link_up_i high. The
+  // link layer ignores a head shown in the first cycle of link-down, so it stays and loses
+  // its live mark like every other entry. A flit of a cut packet is dropped, and a first
+  // flit that waits for a new start is dropped whole by drain or port reset.
+  logic show_q;  // head valid and live, the registered tx valid
   logic send;
   logic drop_cut;
   logic drop_kept;
   logic pop;
 
-  assign send = head.valid && head.live && link_ok;
+  assign send = show_q && link_up_i;
   assign drop_cut = head.valid && !head.first && cut_q[head.vc];
   assign drop_kept = head.valid && head.first && !head.live && (port_reset_i || drain_i[head.vc]);
   assign pop = send || drop_cut || drop_kept;
@@ -155,8 +157,10 @@ module okr_tx_queue (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
+      show_q  <= 1'b0;
     end else begin
       entry_q <= entry_d;
+      show_q  <= entry_d[0].valid && entry_d[0].live;
     end
   end
 
@@ -172,14 +176,17 @@ module okr_tx_queue (
 
   // PACKETS OPEN AT THE PINS
   // A packet open at the pins when the link drops or port reset is set is cut, counted
-  // here once, and the rest of it is dropped.
+  // here once, and the rest of it is dropped. The head can still leave in the first cycle
+  // of port reset, so that cycle's flit is taken into account before the cut.
+  logic [NumVcs-1:0] opened_now;
+
   always_comb begin
-    opened_d = opened_q;
-    cut_d    = cut_q;
+    opened_now = opened_q;
+    cut_d      = cut_q;
     if (send && head.last) begin
-      opened_d[head.vc] = 1'b0;
+      opened_now[head.vc] = 1'b0;
     end else if (send && head.first) begin
-      opened_d[head.vc] = 1'b1;
+      opened_now[head.vc] = 1'b1;
     end
     if (send && head.first) begin
       cut_d[head.vc] = 1'b0;
@@ -187,8 +194,9 @@ module okr_tx_queue (
     if (drop_kept) begin
       cut_d[head.vc] = 1'b1;
     end
+    opened_d = opened_now;
     if (!link_ok) begin
-      cut_d    = cut_d | opened_q;
+      cut_d    = cut_d | opened_now;
       opened_d = '0;
     end
   end
@@ -207,9 +215,9 @@ module okr_tx_queue (
     cut_link_down_o  = '0;
     cut_port_reset_o = '0;
     if (!link_up_i) begin
-      cut_link_down_o = (VcW + 1)'($countones(opened_q));
+      cut_link_down_o = (VcW + 1)'($countones(opened_now));
     end else if (port_reset_i) begin
-      cut_port_reset_o = (VcW + 1)'($countones(opened_q));
+      cut_port_reset_o = (VcW + 1)'($countones(opened_now));
     end
   end
 
@@ -239,7 +247,7 @@ module okr_tx_queue (
   assign busy_o           = port_reset_i && (head.valid || push_i);
 
   // PINS
-  assign tx_flit_o.valid  = send;
+  assign tx_flit_o.valid  = show_q;
   assign tx_flit_o.first  = head.first;
   assign tx_flit_o.last   = head.last;
   assign tx_flit_o.vc     = head.vc;
@@ -252,7 +260,9 @@ module okr_tx_queue (
   `OKR_ASSERT(no_overflow_a, push_i |-> !entry_q[Depth-1].valid || pop)
   `OKR_ASSERT(compact_a, entry_q[1].valid |-> entry_q[0].valid)
   `OKR_ASSERT(compact_last_a, entry_q[Depth-1].valid |-> entry_q[1].valid)
-  `OKR_ASSERT(send_link_up_a, send |-> link_up_i && $past(link_up_i))
+  `OKR_ASSERT(show_head_a, show_q == (head.valid && head.live))
+  `OKR_ASSERT(show_past_link_a, show_q |-> $past(link_up_i) && !$past(port_reset_i))
+  `OKR_ASSERT(send_link_up_a, send |-> link_up_i)
   `OKR_ASSERT(cut_not_live_a, drop_cut |-> !head.live)
   `OKR_ASSERT(head_not_stuck_a, head.valid && !head.first && !head.live |-> cut_q[head.vc])
   `OKR_ASSERT(replay_no_push_a, replay_grant_i |-> replay_req_o && !push_i)
@@ -266,5 +276,7 @@ module okr_tx_queue (
   `OKR_COVER(drop_kept_c, drop_kept)
   `OKR_COVER(kill_c, |kill_o)
   `OKR_COVER(full_c, entry_q[Depth-1].valid)
+  `OKR_COVER(shown_not_sent_c, show_q && !link_up_i)
+  `OKR_COVER(sent_in_port_reset_c, send && port_reset_i)
 
 endmodule

@@ -210,6 +210,13 @@ module tb_swout #(
   longint                 drain_fall        [NumRows] [NumVcs];
   logic      [NumVcs-1:0] drain_prev        [NumRows];
 
+  // Flits shown with link_up low, which the link layer ignores
+  longint                 tx_ignored        [NumRows];
+  int                     ignored_id        [NumRows];
+  int                     ignored_index     [NumRows];
+  bit                     link_seen         [NumRows];
+  bit                     reset_seen        [NumRows];
+
   // COLUMN BUFFER RESIDENCE
   // Flits of one column buffer VC are timed from the column channel to their column credit.
   // Flits already held at the start are skipped, because the buffer is first in, first out.
@@ -604,7 +611,8 @@ module tb_swout #(
   endfunction
 
   function automatic void monitor_cycle();
-    int source;
+    int     source;
+    longint due;
     model.cyc = cyc;
     for (int r = 0; r < NumRows; r++) begin
       for (int c = 0; c < MaxCols; c++) begin
@@ -655,28 +663,27 @@ module tb_swout #(
               col_occupancy[o]
           ))
         model.error($sformatf("output %0d: control output unknown", o));
+      // The link layer takes a flit only with link_up high. A flit shown in the first cycle of
+      // link-down is ignored, and none may be shown later or in the first cycle of a session.
       if (tx_flit[o].valid) begin
         last_activity = cyc;
-        last_tx[o] = cyc;
+        if (!link_seen[o])
+          model.error($sformatf("output %0d: tx flit with link_up low in the previous cycle", o));
+        if (reset_seen[o])
+          model.error($sformatf("output %0d: tx flit in the second cycle of port reset", o));
         if (!link_up[o]) begin
-          model.error($sformatf("output %0d: tx flit while link_up is low", o));
+          tx_ignored[o]++;
+          ignored_id[o] = tag_id(tx_flit[o].data);
+          ignored_index[o] = tag_index(tx_flit[o].data);
         end else begin
+          last_tx[o] = cyc;
           model.on_tx_flit(o, tx_flit[o]);
-          sink_q[o].push_back(due_t
-'{
-                                  due:
-                                  cyc
-                                  +
-                                  sink_delay_min[o]
-                                  +
-                                  below
-                                  (
-                                      sink_delay_max[o] - sink_delay_min[o] + 1
-                                  ),
-                                  vc: int'(tx_flit[o].vc)
-                              });
+          due = cyc + sink_delay_min[o] + below(sink_delay_max[o] - sink_delay_min[o] + 1);
+          sink_q[o].push_back(due_t'{due: due, vc: int'(tx_flit[o].vc)});
         end
       end
+      link_seen[o]  = link_up[o];
+      reset_seen[o] = cfg[o].port_reset;
       model.on_events(o, events[o], err[o]);
       for (int v = 0; v < NumVcs; v++) begin
         if (drain[o][v] && !drain_prev[o][v]) drain_rise[o][v] = cyc;
@@ -789,6 +796,11 @@ module tb_swout #(
       cfg_drv[o] = default_cfg();
       drain_prev[o] = '0;
       last_tx[o] = 0;
+      tx_ignored[o] = 0;
+      ignored_id[o] = -1;
+      ignored_index[o] = -1;
+      link_seen[o] = 1'b0;
+      reset_seen[o] = 1'b0;
       for (int v = 0; v < NumVcs; v++) begin
         drain_rise[o][v] = -1;
         drain_fall[o][v] = -1;

@@ -2569,6 +2569,131 @@ module tb_swout #(
                       ));
   endtask
 
+  // FLIT SHOWN AT LINK-DOWN
+  // The link falls in the cycle in which a flit of a packet is at the pins of an idle output,
+  // for a first, a middle and a last flit and a 1-flit packet, and the link layer ignores that
+  // flit. A packet that sent nothing starts again whole in the next session. A packet that sent
+  // a flit is cut and counted once as tx link down. A second packet of the VC follows it whole.
+  task automatic test_shown_at_down();
+    int     out_row;
+    int     a;
+    int     vc;
+    int     len;
+    int     index;
+    int     id;
+    int     second;
+    int     latency        [2];
+    bit     kept;
+    longint aim;
+    longint up_at;
+    longint cut_before;
+    longint counted_before;
+    longint taken_before;
+    longint ignored_before;
+    longint cut;
+    longint counted;
+    longint taken;
+    string  where;
+    start_test();
+    out_row = 2 % NumRows;
+    links_up();
+    a = input_at(1, 3);
+
+    // Column channel to pins at zero load, for 1- and 9-flit packets
+    foreach (latency[k]) begin
+      id = inject(a, out_row, 6, (k == 0) ? 1 : 9, 0);
+      wait_delivered(id, 500, "shown_at_down calibration");
+      latency[k] = int'(model.pkts[id].tx_cycle - model.pkts[id].col_cycle);
+      if (model.pkts[id].tail_cycle - model.pkts[id].tx_cycle != model.pkts[id].len - 1)
+        model.error($sformatf("calibration packet %0d not sent at line rate", id));
+      wait_quiet(2000, "shown_at_down calibration");
+    end
+
+    for (int step = 0; step < 8; step++) begin
+      vc  = (step < 4) ? 6 : 1;
+      len = (step % 4 == 3) ? 1 : 9;
+      case (step % 4)
+        0: index = 0;
+        1: index = 1 + below(7);
+        2: index = 8;
+        default: index = 0;
+      endcase
+      kept = (index == 0);
+      where = $sformatf("shown_at_down step %0d (flit %0d of %0d)", step, index, len);
+      cut_before = model.partial[out_row];
+      counted_before = model.count_of(out_row, CauseTxLinkDown);
+      taken_before = model.tx_flits[out_row];
+      ignored_before = tx_ignored[out_row];
+
+      // Link-down in the cycle the flit is at the pins
+      id = inject(a, out_row, vc, len, 0);
+      second = inject(a, out_row, vc, 1 + below(9), 0);
+      wait_in_column(id, where);
+      aim = model.pkts[id].col_cycle + index + ((len == 1) ? latency[0] : latency[1]);
+      while (cyc + 1 < aim) @(posedge clk);
+      link_drv[out_row] = 1'b0;
+      wait_cycles(4);
+      if (tx_ignored[out_row] != ignored_before + 1 || ignored_id[out_row] != id ||
+          ignored_index[out_row] != index)
+        model.error($sformatf(
+                    "%s: %0d flits shown at link-down, last packet %0d flit %0d, expected packet %0d",
+                    where,
+                    tx_ignored[out_row] - ignored_before,
+                    ignored_id[out_row],
+                    ignored_index[out_row],
+                    id
+                    ));
+      taken = model.pkts[id].tx_flits;
+      if (taken != index)
+        model.error($sformatf("%s: %0d flits taken before link-down", where, taken));
+      wait_cycles(10 + below(30));
+      link_drv[out_row] = 1'b1;
+      up_at = cyc;
+      wait_quiet(3000, where);
+
+      // The kept packet leaves whole in the new session, the cut one is counted once
+      if (kept) begin
+        if (model.pkts[id].partial || model.pkts[id].tail_cycle < 0 ||
+            model.pkts[id].tx_flits != len || model.pkts[id].tx_cycle <= up_at)
+          model.error($sformatf("%s: packet %0d not sent again whole after link-up", where, id));
+      end else if (!model.pkts[id].partial || model.pkts[id].tx_flits != index) begin
+        model.error($sformatf("%s: packet %0d not cut after %0d flits", where, id, index));
+      end
+      counted = model.count_of(out_row, CauseTxLinkDown) - counted_before;
+      cut = model.partial[out_row] - cut_before;
+      if (cut != (kept ? 0 : 1)) model.error($sformatf("%s: %0d packets cut", where, cut));
+      if (counted != cut)
+        model.error($sformatf("%s: %0d tx link-down counts for %0d packets cut", where, counted, cut
+                    ));
+      if (model.pkts[second].partial || model.pkts[second].tail_cycle < 0 ||
+          model.pkts[second].tx_flits != model.pkts[second].len)
+        model.error($sformatf("%s: packet %0d behind it not sent whole", where, second));
+
+      // TX_FLITS counts the flits taken and never the one shown at link-down
+      taken = model.tx_flits[out_row] - taken_before;
+      if (taken != index + (kept ? len : 0) + model.pkts[second].len)
+        model.error($sformatf("%s: %0d flits taken", where, taken));
+      if (model.ev_tx_flits[out_row] != model.tx_flits[out_row])
+        model.error($sformatf(
+                    "%s: %0d flits taken, %0d tx flit events",
+                    where,
+                    model.tx_flits[out_row],
+                    model.ev_tx_flits[out_row]
+                    ));
+    end
+    final_checks("shown_at_down");
+    metrics.push_back($sformatf(
+                      "METRIC shown_at_down shown=%0d cut=%0d counted=%0d flits=%0d events=%0d",
+                      tx_ignored[out_row],
+                      model.partial[out_row],
+                      model.count_of(
+                          out_row, CauseTxLinkDown
+                      ),
+                      model.tx_flits[out_row],
+                      model.ev_tx_flits[out_row]
+                      ));
+  endtask
+
   // LINK SHARE
   // Eight VCs saturate one output. Dragonfly shares the link equally by VC, Clos by the traffic
   // class weights, with a zero weight taken as one.
@@ -2811,6 +2936,7 @@ module tb_swout #(
       "kept_start":        test_kept_start();
       "link_up_timeout":   test_link_up_timeout();
       "link_wait":         test_link_wait();
+      "shown_at_down":     test_shown_at_down();
       "random":            test_random(RandomPlain);
       "random_stalls":     test_random(RandomStalls);
       "random_sessions":   test_random(RandomSessions);

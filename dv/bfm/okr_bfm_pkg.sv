@@ -20,6 +20,21 @@ package okr_bfm_pkg;
     AdvertiseLate        // spec order after a delay
   } advertise_e;
 
+  // Place of a tx flit in its packet
+  typedef enum int {
+    PositionFirst,
+    PositionMiddle,
+    PositionLast,
+    PositionSingle
+  } position_e;
+
+  localparam int unsigned NumPositions = 4;
+
+  function automatic position_e flit_position(link_flit_t flit);
+    if (flit.first) return flit.last ? PositionSingle : PositionFirst;
+    return flit.last ? PositionLast : PositionMiddle;
+  endfunction
+
   // At a session end ready_o falls two cycles after link_up_i and stays low for at least one
   // cycle, so it can be high again 3 cycles after link_up_i fell. We allow 8. The specification
   // states no upper figure, so this is a testbench bound.
@@ -330,7 +345,8 @@ package okr_bfm_pkg;
   // Plays the downstream receiver. It holds one credit per flit received until its policy
   // returns it, and checks framing per VC, poison and the router's use of the credits. At
   // each session start it owes the router the reserve of every VC and the shared pool on
-  // VC 0, and pays them back in the order of its advertise mode.
+  // VC 0, and pays them back in the order of its advertise mode. It takes a flit only in a
+  // cycle with link_up_i high, as the link layer does.
   class okr_tx_agent;
     int unsigned     port;
     okr_rng          rng;
@@ -365,6 +381,17 @@ package okr_bfm_pkg;
     longint unsigned owed_next;  // earliest cycle of the next payment
     int unsigned     hold_back;  // owed credits kept back as a residue, in the rx's pay order
     longint unsigned up_cycle;
+    longint unsigned shown_down_flits;  // shown in the first cycle with link_up_i low, not taken
+    int unsigned     shown_down[NumPositions];
+    link_flit_t      last_shown_down;
+    longint unsigned last_shown_down_cycle;
+    bit              kept_valid;  // a first flit shown at the link-down, whose packet is kept
+    int unsigned     kept_id;
+    int unsigned     kept_vc;
+    longint unsigned kept_cycle;
+    int              kept_overtaken_by;  // the header that left before the kept packet, or -1
+    bit              kept_strict;  // no drain can take the kept packet, so it must come first
+    int unsigned     kept_delivered;
 
     function new(int unsigned port_index, okr_scoreboard scoreboard, bit [63:0] seed);
       port = port_index;
@@ -391,6 +418,17 @@ package okr_bfm_pkg;
       advertise = advertise_e'(int'((64'(port_index) + seed) % 64'd4));
       hold_back = 0;
       up_cycle = 0;
+      shown_down_flits = 0;
+      foreach (shown_down[i]) shown_down[i] = 0;
+      last_shown_down = '0;
+      last_shown_down_cycle = 0;
+      kept_valid = 1'b0;
+      kept_id = 0;
+      kept_vc = 0;
+      kept_cycle = 0;
+      kept_overtaken_by = -1;
+      kept_strict = 1'b0;
+      kept_delivered = 0;
       reset_session(1'b0, 0);
     endfunction
 
@@ -480,10 +518,32 @@ package okr_bfm_pkg;
       int shared_used;
       longint unsigned when;
       vc = flit.vc;
-      if (!link_q) begin
-        dv_error($sformatf("tx %0d: flit sent while the link is down", port));
-      end
       if (flit.poison) dv_error($sformatf("tx %0d vc %0d: poison set on a tx flit", port, vc));
+
+      // A packet kept at the link-down starts again whole, before any other packet
+      if (flit.first && kept_valid) begin
+        if (flit.data[63:32] == kept_id) begin
+          if (kept_overtaken_by >= 0) begin
+            dv_error($sformatf(
+                     "tx %0d vc %0d: packet %0d, kept at the link-down of cycle %0d, started after packet %0d",
+                     port, vc, kept_id, kept_cycle, kept_overtaken_by));
+          end
+          kept_valid = 1'b0;
+          kept_delivered++;
+        end else if (kept_overtaken_by < 0) begin
+          kept_overtaken_by = int'(flit.data[63:32]);
+          if (kept_strict) begin
+            dv_error($sformatf(
+                     "tx %0d vc %0d: packet %0d started before packet %0d, kept at the link-down of cycle %0d",
+                     port, vc, kept_overtaken_by, kept_id, kept_cycle));
+          end
+        end
+      end
+      if (!flit.first && !open[vc] && kept_valid && kept_vc == vc && flit.data[31:0] == kept_id) begin
+        dv_error($sformatf(
+                 "tx %0d vc %0d: packet %0d continues without its first flit, which was shown at the link-down of cycle %0d",
+                 port, vc, kept_id, kept_cycle));
+      end
 
       // Framing within the VC
       if (flit.first) begin
@@ -537,18 +597,52 @@ package okr_bfm_pkg;
       due[vc].push_back(when);
     endfunction
 
+    // The output register can still show a flit in the first cycle with link_up_i low. It has
+    // not left, so a first flit there keeps its packet for the next session, and any other
+    // flit leaves its packet open to be cut below.
+    function void shown_at_down(longint unsigned cycle, link_flit_t flit);
+      shown_down_flits++;
+      shown_down[flit_position(flit)]++;
+      last_shown_down = flit;
+      last_shown_down_cycle = cycle;
+      if (flit.first) begin
+        kept_valid = 1'b1;
+        kept_id = flit.data[63:32];
+        kept_vc = flit.vc;
+        kept_cycle = cycle;
+        kept_overtaken_by = -1;
+      end
+    endfunction
+
     function void tick(longint unsigned cycle, link_flit_t flit, bit link_up,
                        output link_credit_t credit);
       int unsigned vc;
       int unsigned count;
+      bit session_start;
+      bit session_end;
       credit = '0;
-      if (link_up && !link_q) reset_session(1'b1, cycle);
-      if (!link_up && link_q) begin
+      session_start = link_up && !link_q;
+      session_end = !link_up && link_q;
+      if (session_start) reset_session(1'b1, cycle);
+      if (session_end) begin
         down_cycle  = cycle;
         cut_pending = 1'b1;
       end
       link_q = link_up;
-      if (flit.valid) receive(cycle, flit);
+
+      // Flit at the pins
+      if (flit.valid) begin
+        if (session_start) begin
+          dv_error($sformatf("tx %0d vc %0d: flit shown in the first cycle of a session", port,
+                             flit.vc));
+        end
+        if (link_up) receive(cycle, flit);
+        else if (session_end) shown_at_down(cycle, flit);
+        else begin
+          dv_error($sformatf("tx %0d vc %0d: flit shown in cycle %0d with link_up_i low, where only the first may show one",
+                             port, flit.vc, cycle - down_cycle + 1));
+        end
+      end
 
       // A return in the last cycle of a session reaches the router after the link-down and is
       // ignored, so an excess return sent then is made again in the next session.
@@ -558,7 +652,7 @@ package okr_bfm_pkg;
       end
       excess_sent_vc = -1;
 
-      // tx_flit_o.valid is gated by link_up_i in the same cycle, so nothing follows the link-down
+      // Packets open at the link-down are cut
       if (cut_pending) begin
         for (int v = 0; v < NumVcs; v++) begin
           if (open[v]) sb.tx_cut(port, current_id[v]);

@@ -143,7 +143,7 @@ module tb_router #(
         .cycle_i    (cycle),
         .tx_flit_i  (tx_flit[p]),
         .tx_credit_o(port_tx_credit),
-        .link_up_i  (port_link_up)
+        .link_up_i  (link_up[p])
     );
 
     assign rx_flit[p]   = port_rx_flit;
@@ -559,9 +559,7 @@ module tb_router #(
 
     task check_counters(int unsigned p);
       bit [31:0] data;
-      int unsigned lost_allowance;
       okr_expect expected;
-      lost_allowance = sb.link_downs[p] != 0 ? sb.lost_total : 0;
       expected = sb.expect_counts;
       for (int c = 1; c < NumCauses; c++) begin
         if (sb.link_downs[p] != 0 && c inside {CauseDrain, CauseTxLinkDown}) continue;
@@ -573,48 +571,48 @@ module tb_router #(
                         "port %0d RX_PKTS", p));
       apb_read_expect(port_addr(p, OffRxFlits), 32'hFFFF_FFFF, expected.rx_flits[p], $sformatf(
                         "port %0d RX_FLITS", p));
+      // A packet that never left has no part in TX_PKTS. One cut at the pins may count or not.
       apb_read(port_addr(p, OffTxPkts), data);
-      if (data < sb.obs_tx_pkts[p] || data > sb.obs_tx_pkts[p] + sb.tx_cut_count[p] + lost_allowance ||
+      if (data < sb.obs_tx_pkts[p] || data > sb.obs_tx_pkts[p] + sb.tx_cut_count[p] ||
           data < expected.tx_pkts_min[p] ||
-          data > expected.tx_pkts_max[p] + sb.tx_cut_count[p] + lost_allowance) begin
+          data > expected.tx_pkts_max[p] + sb.tx_cut_count[p]) begin
         dv_error($sformatf(
-                 "port %0d TX_PKTS %0d: seen at the pins %0d (+%0d cut), model allows %0d..%0d",
+                 "port %0d TX_PKTS %0d: taken by the sink %0d (+%0d cut), model allows %0d..%0d, %0d flits shown at link-downs not taken",
                  p,
                  data,
                  sb.obs_tx_pkts[p],
                  sb.tx_cut_count[p],
                  expected.tx_pkts_min[p],
-                 expected.tx_pkts_max[p]
+                 expected.tx_pkts_max[p],
+                 tx_agents[p].shown_down_flits
                  ));
       end
       apb_read(port_addr(p, OffTxFlits), data);
       if (data != sb.obs_tx_flits[p] || data < expected.tx_flits_min[p] ||
           data > expected.tx_flits_max[p] + MaxPktFlits * sb.tx_cut_count[p]) begin
         dv_error($sformatf(
-                 "port %0d TX_FLITS %0d: seen at the pins %0d, model allows %0d..%0d",
+                 "port %0d TX_FLITS %0d: taken by the sink %0d, model allows %0d..%0d, %0d flits shown at link-downs not taken",
                  p,
                  data,
                  sb.obs_tx_flits[p],
                  expected.tx_flits_min[p],
-                 expected.tx_flits_max[p]
+                 expected.tx_flits_max[p],
+                 tx_agents[p].shown_down_flits
                  ));
       end
     endtask
 
-    // At a port whose link went down, every packet cut at the pins is a tx link-down. A packet
-    // that never came out was either discarded whole at a link-down (at most one per VC and
-    // link-down) or drained by the watchdog, at any of its legal outputs, so the lost packets
-    // are checked in total over the ports that went down.
+    // At a port whose link went down, every packet cut at the pins is a tx link-down, and
+    // nothing else is. A packet that sent nothing is kept for the next session, so one that
+    // never came out was drained by the watchdog, at any of its legal outputs, and the lost
+    // packets are checked in total over the ports that went down.
 
     task check_lost(int unsigned p);
       bit [31:0] drained;
       bit [31:0] cut;
-      int unsigned whole;
       apb_read(port_addr(p, OffCountCause + 4 * CauseDrain), drained);
       apb_read(port_addr(p, OffCountCause + 4 * CauseTxLinkDown), cut);
-      whole = cut >= sb.expect_counts.cause[p][CauseTxLinkDown] ?
-          cut - sb.expect_counts.cause[p][CauseTxLinkDown] : 0;
-      lost_counted += drained + whole;
+      lost_counted += drained;
       metrics.push_back($sformatf(
                         "METRIC %s link_down port=%0d downs=%0d cut_at_pins=%0d drain_count=%0d tx_link_down_count=%0d",
                         cfg.name(),
@@ -624,9 +622,9 @@ module tb_router #(
                         drained,
                         cut
                         ));
-      if (cut < sb.expect_counts.cause[p][CauseTxLinkDown] || whole > sb.link_downs[p] * NumVcs) begin
+      if (cut != sb.expect_counts.cause[p][CauseTxLinkDown]) begin
         dv_error($sformatf(
-                 "port %0d: %0d packets cut at the pins, %0d link-downs, but %0d counted",
+                 "port %0d: %0d packets cut at the pins, %0d link-downs, but %0d counted as tx link down",
                  p,
                  sb.expect_counts.cause[p][CauseTxLinkDown],
                  sb.link_downs[p],

@@ -184,6 +184,7 @@ package okr_sb_pkg;
       expect_counts.add_cause(port, CauseTxLinkDown);
       pending--;
       pkt.done = 1'b1;
+      pkt.cut = 1'b1;
       tx_cut_count[port]++;
       pkts.delete(id);
     endfunction

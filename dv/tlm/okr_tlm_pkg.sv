@@ -549,6 +549,7 @@ package okr_tlm_pkg;
     bit                    may_drain;  // its only output is stuck, so the watchdog may discard it
     bit                    started;
     bit                    done;
+    bit                    cut;  // cut at the tx by a link-down
     int unsigned           out_port;
     int unsigned           out_vc;
     bit                    ignore_credits;  // sent whatever the credit state, as a bad neighbor
@@ -563,6 +564,7 @@ package okr_tlm_pkg;
       may_drain = 1'b0;
       started = 1'b0;
       done = 1'b0;
+      cut = 1'b0;
       ignore_credits = 1'b0;
       uncredited = 0;
     endfunction

@@ -181,6 +181,52 @@ expected values come from the interface notes and the register header.
        in the first cycle after reset, and ``pready_o`` low in reset and for two
        cycles after it
 
+Link-down at the tx
+-------------------
+
+The sink model behind each tx port of the router testbench takes a flit only in a
+cycle with ``link_up_i`` high, as the link layer does. A flit shown in the first
+cycle with ``link_up_i`` low is ignored, and a first flit there keeps its packet
+for the next session. The model fails the test when:
+
+* a flit is shown in any later cycle with ``link_up_i`` low, or in the first
+  cycle of a session;
+* a packet whose first flit was shown at the link-down continues in the next
+  session without it, or starts after another packet of that session;
+* ``TX_FLITS`` differs from the flits the sink took, or ``TX_PKTS`` counts a
+  packet of which no flit was taken.
+
+A packet cut at the pins may count in ``TX_PKTS`` or not, because the interface
+notes leave it open. At a port whose link went down, ``COUNT_CAUSE[16]`` must
+equal the packets cut at the pins, and a good packet that never came out must
+have been drained.
+
+The router test ``tx_down_position`` drops ``link_up_i`` of one output in the
+cycle its tx register shows a flit, aimed in turn at each position below, three
+rounds each, at radix 4 and 16 in both builds. Only other inputs send to that
+output, and its own input sends nothing, so each round checks the change of
+``TX_FLITS``, ``TX_PKTS``, ``COUNT_CAUSE[16]`` and ``COUNT_CAUSE[15]`` at the
+port exactly. ``TX_PKTS`` must treat every cut packet alike over the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flit shown at the link-down
+     - Expected fate of its packet
+   * - First flit of a longer packet
+     - Kept, delivered whole as the first packet of the next session
+   * - Middle flit
+     - Cut, counted once as tx link down
+   * - Last flit
+     - Cut, counted once as tx link down
+   * - 1-flit packet
+     - Kept, delivered whole as the first packet of the next session
+
+The test fails when a position was never shown at the pins as ``link_up_i``
+fell, which is what a router does that gates ``tx_flit_o.valid`` with
+``link_up_i``. After drain every packet is delivered or cut, and buffers,
+credits and counters are checked as in every router test.
+
 Mutants
 -------
 

@@ -3076,6 +3076,234 @@ module tb_router #(
       drain_and_check();
     endtask
 
+    // TX FLIT AT THE LINK-DOWN
+    // link_up_i of one output falls in the very cycle its tx register shows a flit, aimed in
+    // each round at one position of the flit in its packet. The flit has not left. A first
+    // flit, of a longer packet or of a 1-flit packet, keeps its packet, which must start
+    // again whole before any other packet of the next session. A middle or last flit leaves
+    // its packet cut, counted once as tx link down. Only the output's own packets go to it,
+    // and its input sends nothing, so each round's counter changes are known exactly.
+    localparam int unsigned TxDownGiveUp = 4000;  // cycles to find the aimed position
+
+    function okr_packet position_packet(int unsigned victim, position_e aim);
+      int unsigned in_port;
+      int unsigned in_vc;
+      int unsigned len;
+      int unsigned legal[$];
+      in_port = other_port(victim);
+      for (int v = 0; v < NumVcs; v++) if (cfg.in_vc_legal(in_port, v)) legal.push_back(v);
+      in_vc = legal[rng.below(legal.size())];
+      case (aim)
+        PositionSingle: len = rng.chance(50) ? 1 : random_length();
+        PositionMiddle: len = rng.range(3, MaxPktFlits);
+        default: len = rng.chance(20) ? 1 : rng.range(2, MaxPktFlits);
+      endcase
+      return vc_packet(in_port, in_vc, victim, len);
+    endfunction
+
+    task read_tx_counts(int unsigned port, output bit [31:0] counts[4]);
+      apb_read(port_addr(port, OffTxPkts), counts[0]);
+      apb_read(port_addr(port, OffTxFlits), counts[1]);
+      apb_read(port_addr(port, OffCountCause + 4 * CauseTxLinkDown), counts[2]);
+      apb_read(port_addr(port, OffCountCause + 4 * CauseDrain), counts[3]);
+    endtask
+
+    task test_tx_down_position();
+      int unsigned rounds;
+      int unsigned hits[NumPositions];
+      int unsigned aimed[NumPositions];
+      int pkts_at_header;  // -1 until a cut packet shows whether TX_PKTS counts it
+      string position_name[NumPositions];
+      position_e plan[$];
+      build_env(1'b0);
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      rounds = 3;
+      void'($value$plusargs("rounds=%d", rounds));
+      position_name = '{"first", "middle", "last", "single"};
+      foreach (hits[i]) begin
+        hits[i] = 0;
+        aimed[i] = 0;
+      end
+      for (int r = 0; r < int'(rounds); r++) begin
+        for (int i = 0; i < NumPositions; i++) plan.push_back(position_e'(i));
+      end
+      for (int i = plan.size() - 1; i > 0; i--) begin
+        int unsigned j;
+        position_e held;
+        j = rng.below(i + 1);
+        held = plan[i];
+        plan[i] = plan[j];
+        plan[j] = held;
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        tx_agents[p].policy = rng.chance(50) ? CreditImmediate : CreditDelay;
+        tx_agents[p].delay_max = rng.range(0, 12);
+        tx_agents[p].kept_strict = 1'b1;
+      end
+      pkts_at_header = -1;
+
+      foreach (plan[round]) begin
+        int unsigned victim;
+        position_e aim;
+        okr_packet to_victim[int unsigned];
+        bit [31:0] start_counts[4];
+        bit [31:0] end_counts[4];
+        longint unsigned obs_pkts;
+        longint unsigned obs_flits;
+        int unsigned cuts;
+        int unsigned shown_before[NumPositions];
+        int unsigned kept_before;
+        int unsigned waited;
+        int unsigned shown_id;
+        longint unsigned delta_pkts;
+        bit found;
+        bit hit;
+        link_flit_t flit;
+        to_victim.delete();
+        aim = plan[round];
+        aimed[aim]++;
+        victim = rng.below(NumPorts);
+        read_tx_counts(victim, start_counts);
+        obs_pkts = sb.obs_tx_pkts[victim];
+        obs_flits = sb.obs_tx_flits[victim];
+        cuts = sb.tx_cut_count[victim];
+        shown_before = tx_agents[victim].shown_down;
+        kept_before = tx_agents[victim].kept_delivered;
+        traffic_stop = 1'b0;
+        fork
+          other_traffic(victim, 1'b0);
+        join_none
+
+        // Packets for the victim until its tx register shows the aimed position
+        found = 1'b0;
+        waited = 0;
+        while (!found && waited < TxDownGiveUp) begin
+          int unsigned open_count;
+          open_count = 0;
+          foreach (to_victim[id]) if (!to_victim[id].done) open_count++;
+          if (open_count < 6) begin
+            okr_packet pkt;
+            pkt = position_packet(victim, aim);
+            send(pkt);
+            to_victim[pkt.id] = pkt;
+          end
+          @(negedge clk);
+          waited++;
+          flit = tx_flit[victim];
+          found = flit.valid && link_up[victim] && flit_position(flit) == aim && waited > 8;
+        end
+        if (!found) begin
+          dv_error($sformatf("round %0d: output %0d never showed a %s flit in %0d cycles", round,
+                             victim, position_name[aim], TxDownGiveUp));
+          traffic_stop = 1'b1;
+          wait_quiet();
+          continue;
+        end
+
+        // link_up_i low from this cycle on, the link layer's own drop a cycle later
+        shown_id = flit.first ? flit.data[63:32] : flit.data[31:0];
+        link_cut[victim] = 1'b1;
+        rx_agents[victim].want_up = 1'b0;
+        @(negedge clk);
+        link_cut[victim] = 1'b0;
+        $display("tb_router: cycle %0d link down at port %0d as it showed the %s flit of packet %0d",
+                 cycle, victim, position_name[aim], shown_id);
+        if (!to_victim.exists(shown_id)) begin
+          dv_error($sformatf("round %0d: output %0d showed a flit of packet %0d, not sent to it",
+                             round, victim, shown_id));
+        end
+        wait_cycles(rng.range(5, 60));
+        rx_agents[victim].want_up = 1'b1;
+        wait_link(victim, 3000);
+        traffic_stop = 1'b1;
+        wait_quiet();
+
+        // The flit at the pins as the link fell
+        hit = 1'b0;
+        for (int i = 0; i < NumPositions; i++) begin
+          int unsigned seen;
+          seen = tx_agents[victim].shown_down[i] - shown_before[i];
+          if (i == aim && seen == 1) hit = 1'b1;
+          else if (seen != 0) begin
+            dv_error($sformatf("round %0d: aimed at a %s flit, the pins showed %0d %s flits at the link-down",
+                               round, position_name[aim], seen, position_name[i]));
+          end
+        end
+        if (hit) hits[aim]++;
+        if (hit && tx_agents[victim].last_shown_down != flit) begin
+          dv_error($sformatf("round %0d: the flit shown at the link-down changed within its cycle",
+                             round));
+        end
+
+        // Fate of its packet
+        if (to_victim.exists(shown_id)) begin
+          okr_packet pkt;
+          pkt = to_victim[shown_id];
+          if (aim inside {PositionFirst, PositionSingle}) begin
+            if (!pkt.done || pkt.cut) begin
+              dv_error($sformatf("round %0d: packet whose %s flit was shown at the link-down %s: %s",
+                                 round, position_name[aim], choose(pkt.cut, "was cut", "never came"),
+                                 pkt.describe()));
+            end else if (hit && (tx_agents[victim].kept_valid ||
+                                 tx_agents[victim].kept_delivered != kept_before + 1)) begin
+              dv_error($sformatf("round %0d: output %0d did not start kept packet %0d again",
+                                 round, victim, shown_id));
+            end
+          end else if (!pkt.cut) begin
+            dv_error($sformatf("round %0d: packet whose %s flit was shown at the link-down was not cut: %s",
+                               round, position_name[aim], pkt.describe()));
+          end
+        end
+
+        // Counters of the round, from what the sink took
+        read_tx_counts(victim, end_counts);
+        obs_pkts = sb.obs_tx_pkts[victim] - obs_pkts;
+        obs_flits = sb.obs_tx_flits[victim] - obs_flits;
+        cuts = sb.tx_cut_count[victim] - cuts;
+        if (end_counts[1] - start_counts[1] != obs_flits) begin
+          dv_error($sformatf("round %0d: port %0d TX_FLITS rose by %0d, the sink took %0d flits and ignored %0d shown at the link-down",
+                             round, victim, end_counts[1] - start_counts[1], obs_flits, hit ? 1 : 0));
+        end
+        if (end_counts[2] - start_counts[2] != cuts) begin
+          dv_error($sformatf("round %0d: port %0d COUNT_CAUSE[16] rose by %0d, %0d packets cut at the pins",
+                             round, victim, end_counts[2] - start_counts[2], cuts));
+        end
+        if (end_counts[3] != start_counts[3]) begin
+          dv_error($sformatf("round %0d: port %0d COUNT_CAUSE[15] rose by %0d", round, victim,
+                             end_counts[3] - start_counts[3]));
+        end
+
+        // Whether TX_PKTS counts a cut packet is left open, but it must be the same every time
+        delta_pkts = end_counts[0] - start_counts[0];
+        if (cuts != 0 && pkts_at_header < 0) begin
+          if (delta_pkts == obs_pkts + cuts) pkts_at_header = 1;
+          else if (delta_pkts == obs_pkts) pkts_at_header = 0;
+        end
+        if (delta_pkts != obs_pkts + (pkts_at_header == 1 ? cuts : 0)) begin
+          dv_error($sformatf("round %0d: port %0d TX_PKTS rose by %0d, the sink took %0d packets whole and %0d were cut%s",
+                             round, victim, delta_pkts, obs_pkts, cuts,
+                             pkts_at_header < 0 ? "" : choose(pkts_at_header == 1,
+                             ", and earlier rounds counted each cut packet",
+                             ", and earlier rounds counted no cut packet")));
+        end
+      end
+
+      for (int i = 0; i < NumPositions; i++) begin
+        metrics.push_back($sformatf("METRIC %s tx_down_position %s aimed=%0d hit=%0d", cfg.name(),
+                                    position_name[i], aimed[i], hits[i]));
+        if (hits[i] == 0) begin
+          dv_error($sformatf("no %s flit was shown at the pins as link_up_i fell", position_name[i]));
+        end
+      end
+      metrics.push_back($sformatf("METRIC %s tx_down_position cut_at_pins=%0d tx_pkts_counts_cut=%0d",
+                                  cfg.name(), total_tx_cut(), pkts_at_header));
+      for (int p = 0; p < NumPorts; p++) sb.link_downs[p] = 0;
+      drain_and_check();
+    endtask
+
     // BAD PACKETS AT THE RESERVATION BOUNDARY
     // One input VC holds exactly its 9 reserved slots toward a stopped output. With 16 shared
     // slots still free, credited packets with a header check, poison, overlength or truncation
@@ -3859,6 +4087,7 @@ module tb_router #(
       "reservation_faults": tests.test_reservation_faults();
       "excess_record": tests.test_excess_record();
       "tail_at_down": tests.test_tail_at_down();
+      "tx_down_position": tests.test_tx_down_position();
       "overrun": tests.test_overrun();
       "link_flap": tests.test_link_flap();
       "link_residue": tests.test_link_residue();

@@ -528,6 +528,7 @@ module tb_router #(
         end
       end
       sb.final_check();
+      report_shown_at_down();
 
       // Buffers, credits and counters through the CSRs
       lost_counted = 0;
@@ -556,6 +557,22 @@ module tb_router #(
         apb_read_expect(AddrIrqStatus, mask, sb.expect_counts.irq_bits(), "IRQ_STATUS");
       end
     endtask
+
+    function void report_shown_at_down();
+      int unsigned shown[NumPositions];
+      int unsigned kept;
+      foreach (shown[i]) shown[i] = 0;
+      kept = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        foreach (shown[i]) shown[i] += tx_agents[p].shown_down[i];
+        kept += tx_agents[p].kept_delivered;
+      end
+      if (shown[PositionFirst] + shown[PositionMiddle] + shown[PositionLast] + shown[PositionSingle] != 0) begin
+        metrics.push_back($sformatf("METRIC %s tx_shown_at_down first=%0d middle=%0d last=%0d single=%0d kept_started_again=%0d",
+                                    cfg.name(), shown[PositionFirst], shown[PositionMiddle],
+                                    shown[PositionLast], shown[PositionSingle], kept));
+      end
+    endfunction
 
     task check_counters(int unsigned p);
       bit [31:0] data;

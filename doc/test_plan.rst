@@ -193,8 +193,8 @@ for the next session. The model fails the test when:
   cycle of a session;
 * a packet whose first flit was shown at the link-down continues in the next
   session without it, or starts after another packet of that session;
-* ``TX_FLITS`` differs from the flits the sink took, or ``TX_PKTS`` counts a
-  packet of which no flit was taken.
+* ``TX_FLITS`` differs from the flits the sink took, or ``TX_PKTS`` is below
+  the packets it took whole or above those plus the packets cut at the pins.
 
 A packet cut at the pins may count in ``TX_PKTS`` or not, because the interface
 notes leave it open. At a port whose link went down, ``COUNT_CAUSE[16]`` must

@@ -7,7 +7,8 @@ A second review of the plan added the cases marked R2. The cases marked R3
 were found in the RTL by the seed sweep and the unit and router testbenches,
 and each changed the specification. The cases marked R4 come from a review of
 the later change that advertises a session's credits at link-up, and are not
-yet fixed unless the row says so.
+yet fixed unless the row says so. The cases marked R5 come from a read of the
+RTL, the testbench and the results after the radix-64 acceptance runs.
 Every finding below was fixed in the plan before the RTL was written, or is
 marked otherwise.
 The last column names the test or run that covers the case, or says that it is
@@ -239,9 +240,11 @@ not yet written.
        of link-down and lost, or the packet is counted as cut although no
        flit left, and the next packet of that VC can be lost uncounted.
      - high
-     - ``tx_flit_o.valid`` is gated by ``link_up_i`` in the same cycle. Flits
-       read for the link but not sent wait in a three-entry tx queue, and a
-       packet that sent nothing starts again in the next session.
+     - A flit counts as sent only in a cycle with ``tx_flit_o.valid`` and
+       ``link_up_i`` both high, and the link layer ignores a flit while
+       ``link_up_i`` is low (R5-1). Flits read for the link but not sent wait
+       in a three-entry tx queue, and a packet that sent nothing starts again
+       in the next session.
      - Switch and output tests ``tx_link_down`` and ``random_sessions``,
        router test ``bad_neighbor`` (dragonfly)
    * - R3-3
@@ -386,3 +389,26 @@ not yet written.
        a VC with nothing outstanding, owed credits included.
      - Router tests ``excess_credit`` and ``bad_neighbor``, which inject
        excess credits only once the traffic has drained
+   * - R5-1
+     - The link layer drops ``link_up_i``. ``tx_flit_o.valid`` falls in the
+       same cycle through logic, so the router has a path from an input pin
+       to an output pin. The SDC gives the link layer a fifth of the cycle on
+       each side of the pins, and the two halves of this path cannot both be
+       met at the top.
+     - medium
+     - Every output comes from a register. A flit is transferred only with
+       ``tx_flit_o.valid`` and ``link_up_i`` both high, and the link layer
+       ignores the flit shown in the first cycle of link-down, which the
+       router keeps or cuts as a flit not sent. A flit shown in the first
+       cycle of port reset leaves if the link is up.
+     - Router test ``tx_down_position`` (every packet position, radix 4 and
+       16, both builds), switch and output test ``shown_at_down``
+   * - R5-2
+     - ``OPEN_TIMEOUT`` is 0. A header arrives and its tail comes 1,023
+       cycles later. The packet is released at an age of 1,024 cycles with
+       its 10-bit stamp wrapped to an age of 0, and the switch ranks it
+       behind every packet that arrived after it.
+     - low
+     - Each input VC marks its open packet old once the top two stamp bits
+       are three behind the current time, and the packet is released old.
+     - Input buffer test ``open_long`` (held open 700 to 2,100 cycles)

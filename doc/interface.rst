@@ -297,7 +297,10 @@ A flit is transferred in a cycle in which ``tx_flit_o.valid`` and
 ``link_up_i`` is low. Because ``tx_flit_o.valid`` comes from a register, it
 can be high in the first cycle with ``link_up_i`` low (never later, and never
 in the first cycle of a session). Such a flit has not left, and the router
-handles it like any flit that had not been sent when the link fell. At
+handles it like any flit that had not been sent when the link fell. For the
+same reason a flit can be shown in the first cycle of port reset. It is
+transferred if ``link_up_i`` is high, and a packet that it leaves open is cut
+and counted once as tx port reset. At
 link-down a packet with at least one flit sent has the rest discarded and is
 counted once as tx link down. A packet that had started but sent nothing is
 not lost. It starts again in the next session against the new credits for its
@@ -306,7 +309,9 @@ that had not started wait for the link, and the watchdog drains them if the
 link stays down. At link-up every VC's outstanding count is set to the
 ``DS_CREDITS`` reserve, and VC 0's to the reserve plus the shared pool, so
 nothing starts before the downstream's advertisement.
-``TX_FLITS`` and ``TX_PKTS`` count what actually left at the pins.
+``TX_FLITS`` counts the flits that left at the pins, and ``TX_PKTS`` the
+packets whose last flit left, so a packet cut at the pins is never counted
+there.
 
 Stuck-output watchdog
 ---------------------
@@ -503,7 +508,8 @@ Every port leaves reset in port reset (``CTRL.port_reset`` = 1), so no link
 comes up before software has written and committed the route tables and
 cleared the bit. Port reset on one port does not disturb the others. While it
 is set, ``ready_o`` is low, rx flits are dropped without credit and the tx
-discards whole packets that reach it. After it is cleared, ``ready_o`` rises
+discards whole packets that reach it (after the flit shown in its first cycle,
+see Transmit). After it is cleared, ``ready_o`` rises
 once the input buffer is empty and no packet that the tx began to discard in
 port reset is still in the middle.
 
@@ -703,7 +709,7 @@ Port p's registers start at 0x10000 + 0x100 p.
      - ``TX_PKTS``
      - RO, write clears
      - 0
-     - Packets sent
+     - Packets whose last flit left
    * - 0xAC
      - ``TX_FLITS``
      - RO, write clears
@@ -752,7 +758,8 @@ Requests that meet
 * ``LOG_LOST`` write and a lost record in the same cycle. The record is
   counted after the clear.
 * Port reset written while packets are in flight. The rx drops from the next
-  cycle. A packet that the tx has started continues to its tail as a discard,
+  cycle. The tx sends at most the flit shown in the first cycle of port reset.
+  A packet that the tx has started continues to its tail as a discard,
   and every later packet is discarded whole. Each of these packets, including
   one cut at the pins, counts once as tx port reset, never as tx link down.
 * Link-down in the cycle a flit arrives. The flit is outside the session and

@@ -193,11 +193,11 @@ for the next session. The model fails the test when:
   cycle of a session;
 * a packet whose first flit was shown at the link-down continues in the next
   session without it, or starts after another packet of that session;
-* ``TX_FLITS`` differs from the flits the sink took, or ``TX_PKTS`` is below
-  the packets it took whole or above those plus the packets cut at the pins.
+* ``TX_FLITS`` differs from the flits the sink took, or ``TX_PKTS`` from the
+  packets it took whole.
 
-A packet cut at the pins may count in ``TX_PKTS`` or not, because the interface
-notes leave it open. At a port whose link went down, ``COUNT_CAUSE[16]`` must
+A packet cut at the pins never counts in ``TX_PKTS``, which counts a packet at
+its last flit. At a port whose link went down, ``COUNT_CAUSE[16]`` must
 equal the packets cut at the pins, and a good packet that never came out must
 have been drained.
 
@@ -206,7 +206,7 @@ cycle its tx register shows a flit, aimed in turn at each position below, three
 rounds each, at radix 4 and 16 in both builds. Only other inputs send to that
 output, and its own input sends nothing, so each round checks the change of
 ``TX_FLITS``, ``TX_PKTS``, ``COUNT_CAUSE[16]`` and ``COUNT_CAUSE[15]`` at the
-port exactly. ``TX_PKTS`` must treat every cut packet alike over the run.
+port exactly.
 
 .. list-table::
    :header-rows: 1

@@ -588,11 +588,11 @@ module tb_router #(
                         "port %0d RX_PKTS", p));
       apb_read_expect(port_addr(p, OffRxFlits), 32'hFFFF_FFFF, expected.rx_flits[p], $sformatf(
                         "port %0d RX_FLITS", p));
-      // A packet that never left has no part in TX_PKTS. One cut at the pins may count or not.
+      // TX_PKTS counts packets whose last flit left, so neither a packet that never left
+      // nor one cut at the pins has a part in it
       apb_read(port_addr(p, OffTxPkts), data);
-      if (data < sb.obs_tx_pkts[p] || data > sb.obs_tx_pkts[p] + sb.tx_cut_count[p] ||
-          data < expected.tx_pkts_min[p] ||
-          data > expected.tx_pkts_max[p] + sb.tx_cut_count[p]) begin
+      if (data != sb.obs_tx_pkts[p] || data < expected.tx_pkts_min[p] ||
+          data > expected.tx_pkts_max[p]) begin
         dv_error($sformatf(
                  "port %0d TX_PKTS %0d: taken by the sink %0d (+%0d cut), model allows %0d..%0d, %0d flits shown at link-downs not taken",
                  p,
@@ -3129,7 +3129,6 @@ module tb_router #(
       int unsigned rounds;
       int unsigned hits[NumPositions];
       int unsigned aimed[NumPositions];
-      int pkts_at_header;  // -1 until a cut packet shows whether TX_PKTS counts it
       string position_name[NumPositions];
       position_e plan[$];
       build_env(1'b0);
@@ -3160,7 +3159,6 @@ module tb_router #(
         tx_agents[p].delay_max = rng.range(0, 12);
         tx_agents[p].kept_strict = 1'b1;
       end
-      pkts_at_header = -1;
 
       foreach (plan[round]) begin
         int unsigned victim;
@@ -3293,18 +3291,11 @@ module tb_router #(
                              end_counts[3] - start_counts[3]));
         end
 
-        // Whether TX_PKTS counts a cut packet is left open, but it must be the same every time
+        // TX_PKTS counts a packet at its last flit, so a cut packet never counts
         delta_pkts = end_counts[0] - start_counts[0];
-        if (cuts != 0 && pkts_at_header < 0) begin
-          if (delta_pkts == obs_pkts + cuts) pkts_at_header = 1;
-          else if (delta_pkts == obs_pkts) pkts_at_header = 0;
-        end
-        if (delta_pkts != obs_pkts + (pkts_at_header == 1 ? cuts : 0)) begin
-          dv_error($sformatf("round %0d: port %0d TX_PKTS rose by %0d, the sink took %0d packets whole and %0d were cut%s",
-                             round, victim, delta_pkts, obs_pkts, cuts,
-                             pkts_at_header < 0 ? "" : choose(pkts_at_header == 1,
-                             ", and earlier rounds counted each cut packet",
-                             ", and earlier rounds counted no cut packet")));
+        if (delta_pkts != obs_pkts) begin
+          dv_error($sformatf("round %0d: port %0d TX_PKTS rose by %0d, the sink took %0d packets whole and %0d were cut",
+                             round, victim, delta_pkts, obs_pkts, cuts));
         end
       end
 
@@ -3315,8 +3306,8 @@ module tb_router #(
           dv_error($sformatf("no %s flit was shown at the pins as link_up_i fell", position_name[i]));
         end
       end
-      metrics.push_back($sformatf("METRIC %s tx_down_position cut_at_pins=%0d tx_pkts_counts_cut=%0d",
-                                  cfg.name(), total_tx_cut(), pkts_at_header));
+      metrics.push_back($sformatf("METRIC %s tx_down_position cut_at_pins=%0d", cfg.name(),
+                                  total_tx_cut()));
       for (int p = 0; p < NumPorts; p++) sb.link_downs[p] = 0;
       drain_and_check();
     endtask

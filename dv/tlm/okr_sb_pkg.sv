@@ -172,7 +172,7 @@ package okr_sb_pkg;
     endfunction
 
     // A packet open at the tx when the link falls loses its rest and is counted at its output.
-    // Its TX_PKTS count may or may not include it, so the port's allowance grows by one.
+    // It never counts in TX_PKTS, which counts a packet at its last flit.
     function void tx_cut(int unsigned port, int unsigned id);
       okr_packet pkt;
       if (!pkts.exists(id)) return;

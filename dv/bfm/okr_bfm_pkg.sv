@@ -9,7 +9,8 @@ package okr_bfm_pkg;
     CreditImmediate,
     CreditDelay,
     CreditRate,
-    CreditStop
+    CreditStop,
+    CreditNeighbor  // as this router returns them, see the tx agent
   } credit_policy_e;
 
   // How a sink pays back the 256 credits it owes the router at session start
@@ -366,6 +367,19 @@ package okr_bfm_pkg;
     int unsigned     hold_back;  // owed credits kept back as a residue, in the rx's pay order
     longint unsigned up_cycle;
 
+    // Neighbor policy
+    // A packet is released a fixed time after its header or after its tail, whichever is
+    // later, and released packets are read one flit a cycle in the order of their tails. A
+    // flit's credit is due when it is read, and leaves through the round-robin return below.
+    int unsigned     release_after_header;
+    int unsigned     release_after_tail;
+    longint unsigned header_cycle  [NumVcs];
+    longint unsigned release_at    [$];
+    int unsigned     release_vc    [$];
+    int unsigned     release_flits [$];
+    int unsigned     read_vc;
+    int unsigned     read_left;
+
     function new(int unsigned port_index, okr_scoreboard scoreboard, bit [63:0] seed);
       port = port_index;
       sb   = scoreboard;
@@ -391,6 +405,8 @@ package okr_bfm_pkg;
       advertise = advertise_e'(int'((64'(port_index) + seed) % 64'd4));
       hold_back = 0;
       up_cycle = 0;
+      release_after_header = 0;
+      release_after_tail = 0;
       reset_session(1'b0, 0);
     endfunction
 
@@ -404,6 +420,10 @@ package okr_bfm_pkg;
         current_id[v] = 0;
         index[v] = 0;
       end
+      release_at.delete();
+      release_vc.delete();
+      release_flits.delete();
+      read_left = 0;
       owed_pointer = 0;
       owed_next = cycle + (advertise == AdvertiseLate ? rng.range(1, 60) : 0);
       up_cycle = cycle;
@@ -528,6 +548,18 @@ package okr_bfm_pkg;
       end
 
       // Credit due time
+      if (policy == CreditNeighbor) begin
+        if (flit.first) header_cycle[vc] = cycle;
+        if (flit.last) begin
+          when = cycle + release_after_tail;
+          if (header_cycle[vc] + release_after_header > when)
+            when = header_cycle[vc] + release_after_header;
+          release_at.push_back(when);
+          release_vc.push_back(vc);
+          release_flits.push_back(index[vc]);
+        end
+        return;
+      end
       case (policy)
         CreditDelay: when = cycle + rng.range(delay_min, delay_max);
         default: when = cycle;
@@ -535,6 +567,18 @@ package okr_bfm_pkg;
       if (when < last_due[vc]) when = last_due[vc];
       last_due[vc] = when;
       due[vc].push_back(when);
+    endfunction
+
+    function void read_released(longint unsigned cycle);
+      if (read_left == 0 && release_at.size() != 0 && release_at[0] <= cycle) begin
+        void'(release_at.pop_front());
+        read_vc = release_vc.pop_front();
+        read_left = release_flits.pop_front();
+      end
+      if (read_left != 0) begin
+        due[read_vc].push_back(cycle);
+        read_left--;
+      end
     endfunction
 
     function void tick(longint unsigned cycle, link_flit_t flit, bit link_up,
@@ -549,6 +593,7 @@ package okr_bfm_pkg;
       end
       link_q = link_up;
       if (flit.valid) receive(cycle, flit);
+      if (link_up) read_released(cycle);
 
       // A return in the last cycle of a session reaches the router after the link-down and is
       // ignored, so an excess return sent then is made again in the next session.

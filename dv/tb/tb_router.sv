@@ -15,6 +15,19 @@ module tb_router #(
   localparam int unsigned LatencyTarget = 24;
   localparam real ThroughputTarget = 0.80;
 
+  // This router as a downstream, as the interface notes state it
+  localparam int unsigned LoopAfterHeader = 11;
+  localparam int unsigned LoopAfterTail = 6;
+  localparam int unsigned LoopCycles[MaxPktFlits+1] = '{0, 11, 11, 11, 11, 11, 11, 12, 13, 14};
+  localparam int unsigned LoopWait = 7;
+  localparam int unsigned LoopGap = 149;
+  localparam int unsigned WdogSafe = 150;
+
+  // The neighbor sinks, set so that their zero-load round trip is the router's
+  localparam int unsigned NeighborAfterHeader = 10;
+  localparam int unsigned NeighborAfterTail = 5;
+  localparam int unsigned NeighborRateBound = 10;  // 1.0% of all outputs, two runs of the same streams
+
   // GLOBAL REGISTERS
   localparam bit [31:0] AddrId = 32'h0_0000;
   localparam bit [31:0] AddrBuild = 32'h0_0004;
@@ -212,6 +225,153 @@ module tb_router #(
       $fatal(1, "test failed");
     end
   endfunction
+
+  // CREDIT LOOP METERS
+  // A meter follows one link from its sending side. Every flit waits for a credit on its VC,
+  // oldest first, and a VC with flits not yet paid runs a timer that each return on it
+  // restarts, as the output watchdog's timer does.
+  class okr_loop_meter;
+    longint unsigned sent_at    [NumVcs] [$];
+    bit              sent_last  [NumVcs] [$];
+    longint unsigned sent_header[NumVcs] [$];
+    int unsigned     sent_index [NumVcs] [$];
+    int unsigned     sent_packet[NumVcs] [$];
+    longint unsigned tail_at    [int unsigned];
+    int unsigned     packets;
+    int unsigned     packet_of  [NumVcs];
+    longint unsigned header_at  [NumVcs];
+    int unsigned     position   [NumVcs];
+    longint unsigned progress   [NumVcs];
+    bit              on;
+    int unsigned     flit_max;
+    int unsigned     flit_min;
+    int unsigned     last_max;
+    int unsigned     last_min;
+    longint unsigned flit_sum;
+    longint unsigned flit_count;
+    int unsigned     gap_max;
+    int unsigned     span_max;  // header to tail of one packet
+    int unsigned     late_max;  // return after the zero-load time of the flit
+    int unsigned     run;  // consecutive cycles with a return
+    int unsigned     run_max;
+    int unsigned     count_max;
+    bit [NumVcs-1:0] vcs_seen;
+    int unsigned     stray;
+
+    function new();
+      on = 1'b0;
+      stray = 0;
+      packets = 0;
+      clear_figures();
+    endfunction
+
+    function void clear_figures();
+      flit_max = 0;
+      flit_min = 32'hFFFF_FFFF;
+      last_max = 0;
+      last_min = 32'hFFFF_FFFF;
+      flit_sum = 0;
+      flit_count = 0;
+      gap_max = 0;
+      span_max = 0;
+      late_max = 0;
+      run = 0;
+      run_max = 0;
+      count_max = 0;
+      vcs_seen = '0;
+    endfunction
+
+    function bit paid();
+      for (int v = 0; v < NumVcs; v++) if (sent_at[v].size() != 0) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void sample(longint unsigned cycle, link_flit_t flit, link_credit_t credit);
+      if (!on) return;
+
+      // Credit return
+      if (credit.valid) begin
+        int unsigned vc;
+        int unsigned gap;
+        vc = credit.vc;
+        run++;
+        if (run > run_max) run_max = run;
+        if (credit.count > count_max) count_max = credit.count;
+        if (int'(credit.count) > sent_at[vc].size()) stray++;
+        if (sent_at[vc].size() != 0) begin
+          gap = int'(cycle - progress[vc]);
+          if (gap > gap_max) gap_max = gap;
+        end
+        progress[vc] = cycle;
+        for (int n = 0; n < int'(credit.count) && sent_at[vc].size() != 0; n++) begin
+          int unsigned trip;
+          bit last;
+          trip = int'(cycle - sent_at[vc].pop_front());
+          last = sent_last[vc].pop_front();
+          late_from(cycle, sent_header[vc].pop_front(), sent_index[vc].pop_front(),
+                    sent_packet[vc].pop_front(), last);
+          flit_sum += trip;
+          flit_count++;
+          if (trip > flit_max) flit_max = trip;
+          if (trip < flit_min) flit_min = trip;
+          if (last && trip > last_max) last_max = trip;
+          if (last && trip < last_min) last_min = trip;
+        end
+      end else begin
+        run = 0;
+      end
+
+      // Flit sent
+      if (flit.valid) begin
+        if (flit.first) begin
+          header_at[flit.vc] = cycle;
+          position[flit.vc] = 0;
+          packets++;
+          packet_of[flit.vc] = packets;
+        end
+        if (sent_at[flit.vc].size() == 0) progress[flit.vc] = cycle;
+        sent_at[flit.vc].push_back(cycle);
+        sent_last[flit.vc].push_back(flit.last);
+        sent_header[flit.vc].push_back(header_at[flit.vc]);
+        sent_index[flit.vc].push_back(position[flit.vc]);
+        sent_packet[flit.vc].push_back(packet_of[flit.vc]);
+        position[flit.vc]++;
+        if (flit.last) begin
+          tail_at[packet_of[flit.vc]] = cycle;
+          if (int'(cycle - header_at[flit.vc]) > span_max) span_max = int'(cycle - header_at[flit.vc]);
+        end
+        vcs_seen[flit.vc] = 1'b1;
+      end
+    endfunction
+
+    // The zero-load time of a flit's return is that of the router as a downstream, from its
+    // header and its tail. A return before the tail has no such time.
+    function void late_from(longint unsigned cycle, longint unsigned header, int unsigned index,
+                            int unsigned packet, bit last);
+      longint unsigned expected;
+      if (!tail_at.exists(packet)) return;
+      expected = header + LoopAfterHeader;
+      if (tail_at[packet] + LoopAfterTail > expected) expected = tail_at[packet] + LoopAfterTail;
+      expected += index;
+      if (cycle > expected && int'(cycle - expected) > late_max) late_max = int'(cycle - expected);
+      if (last) tail_at.delete(packet);
+    endfunction
+  endclass
+
+  okr_loop_meter rx_meters[NumPorts];  // this router as the downstream
+  okr_loop_meter tx_meters[NumPorts];  // a sink as the downstream
+
+  always @(negedge clk) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (rx_meters[p] != null) rx_meters[p].sample(cycle, rx_flit[p], rx_credit[p]);
+      if (tx_meters[p] != null) begin
+        link_flit_t sent;
+        sent = tx_flit[p];
+        sent.valid = tx_flit[p].valid && link_up[p];
+        tx_meters[p].sample(cycle, sent, tx_credit[p]);
+      end
+    end
+  end
 
   // TEST CLASS
   // The tests are methods of a class, so that the simulator keeps each one a function of its
@@ -3805,6 +3965,414 @@ module tb_router #(
       drain_and_check();
     endtask
 
+    // CREDIT ROUND TRIP
+    // The router as a downstream, measured at its rx pins. In the dragonfly build the second
+    // half of the ports are local, so that their inputs take six VCs, and every input sends to
+    // the port half the array away, so that no two inputs share an output.
+    function void split_roles();
+      if (Build == BuildDragonfly) begin
+        for (int p = 0; p < NumPorts; p++) cfg.role[p] = p < NumPorts / 2 ? RoleTerminal : RoleLocal;
+      end
+    endfunction
+
+    function int unsigned partner(int unsigned port);
+      return (port + NumPorts / 2) % NumPorts;
+    endfunction
+
+    function okr_packet partner_packet(int unsigned in_port, int unsigned in_vc, int unsigned len);
+      okr_packet pkt;
+      pkt = vc_packet(in_port, in_vc, partner(in_port), len);
+      if (pkt.pred.fate != FateDeliver) begin
+        dv_error($sformatf("testbench: input %0d vc %0d to output %0d is not delivered (%s)", in_port,
+                           in_vc, partner(in_port), pkt.describe()));
+      end
+      return pkt;
+    endfunction
+
+    function int unsigned loop_length(int unsigned pattern);
+      return pattern == 0 ? mix_length() : pattern;
+    endfunction
+
+    // Every legal VC of every input keeps two packets queued
+    task partner_load(int unsigned cycles, int unsigned pattern);
+      for (int n = 0; n < int'(cycles); n++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          for (int v = 0; v < NumVcs; v++) begin
+            if (cfg.in_vc_legal(p, v) && rx_agents[p].queued_vc(v) < 2)
+              send(partner_packet(p, v, loop_length(pattern)));
+          end
+        end
+        @(posedge clk);
+      end
+    endtask
+
+    function void rx_figures(output int unsigned flit_max, output int unsigned flit_min,
+                             output int unsigned last_max, output int unsigned gap_max,
+                             output real flit_mean, output int unsigned run_max,
+                             output int unsigned count_max, output int unsigned vcs,
+                             output int unsigned span_max, output int unsigned late_max);
+      longint unsigned sum;
+      longint unsigned count;
+      flit_max = 0;
+      flit_min = 32'hFFFF_FFFF;
+      last_max = 0;
+      gap_max = 0;
+      run_max = 0;
+      count_max = 0;
+      vcs = 0;
+      span_max = 0;
+      late_max = 0;
+      sum = 0;
+      count = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        okr_loop_meter meter;
+        meter = rx_meters[p];
+        if (meter.flit_max > flit_max) flit_max = meter.flit_max;
+        if (meter.flit_min < flit_min) flit_min = meter.flit_min;
+        if (meter.last_max > last_max) last_max = meter.last_max;
+        if (meter.gap_max > gap_max) gap_max = meter.gap_max;
+        if (meter.run_max > run_max) run_max = meter.run_max;
+        if (meter.count_max > count_max) count_max = meter.count_max;
+        if (meter.span_max > span_max) span_max = meter.span_max;
+        if (meter.late_max > late_max) late_max = meter.late_max;
+        if ($countones(meter.vcs_seen) > vcs) vcs = $countones(meter.vcs_seen);
+        if (meter.stray != 0) dv_error($sformatf("rx %0d: %0d credit returns beyond the flits sent", p, meter.stray));
+        sum += meter.flit_sum;
+        count += meter.flit_count;
+      end
+      flit_mean = count != 0 ? real'(sum) / real'(count) : 0.0;
+    endfunction
+
+    task test_credit_round_trip();
+      int unsigned lengths[3] = '{1, 5, 9};
+      int unsigned patterns[3] = '{1, 0, 9};
+      int unsigned zero_load_one;
+      int unsigned window;
+      build_env(1'b0);
+      split_roles();
+      reset_router();
+      configure_router();
+      bring_up();
+      for (int p = 0; p < NumPorts; p++) begin
+        rx_meters[p] = new();
+        rx_meters[p].on = 1'b1;
+      end
+
+      // Zero load, one packet at a time
+      foreach (lengths[i]) begin
+        int unsigned flit_max, flit_min, last_max, gap_max, run_max, count_max, vcs, span_max, late_max;
+        real flit_mean;
+        for (int p = 0; p < NumPorts; p++) rx_meters[p].clear_figures();
+        for (int n = 0; n < int'(2 * NumPorts); n++) begin
+          int unsigned p;
+          int unsigned vc;
+          int unsigned waited;
+          p = n % NumPorts;
+          do vc = rng.below(NumVcs); while (!cfg.in_vc_legal(p, vc));
+          send_and_wait(partner_packet(p, vc, lengths[i]));
+          waited = 0;
+          while (!rx_meters[p].paid() && waited < 200) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (!rx_meters[p].paid()) dv_error($sformatf("rx %0d: zero-load credits not back in 200 cycles", p));
+          wait_cycles(4);
+        end
+        rx_figures(flit_max, flit_min, last_max, gap_max, flit_mean, run_max, count_max, vcs, span_max,
+                   late_max);
+        if (lengths[i] == 1) zero_load_one = flit_max;
+        metrics.push_back($sformatf(
+            "METRIC %s credit_round_trip_zero_load len=%0d per_flit_max=%0d per_flit_min=%0d last_flit_max=%0d last_flit_min=%0d stated=%0d %s",
+            cfg.name(), lengths[i], flit_max, flit_min, last_max, rx_min_last(), LoopCycles[lengths[i]],
+            choose(flit_max <= LoopCycles[lengths[i]], "met", "MISSED")));
+        if (late_max != 0) begin
+          dv_error($sformatf("a zero-load credit of a %0d-flit packet left %0d cycles after max(header + %0d, tail + %0d) + its index",
+                             lengths[i], late_max, LoopAfterHeader, LoopAfterTail));
+        end
+        if (flit_max > LoopCycles[lengths[i]]) begin
+          dv_error($sformatf("zero-load credit round trip of %0d-flit packets is %0d cycles, stated %0d",
+                             lengths[i], flit_max, LoopCycles[lengths[i]]));
+        end
+      end
+
+      // Full load on every legal VC of every input
+      window = NumPorts >= 16 ? 1500 : 3000;
+      for (int p = 0; p < NumPorts; p++) begin
+        rx_agents[p].gap_percent = 0;
+        rx_agents[p].max_active  = NumVcs;
+      end
+      foreach (patterns[i]) begin
+        int unsigned flit_max, flit_min, last_max, gap_max, run_max, count_max, vcs, span_max, late_max;
+        real flit_mean;
+        partner_load(300, patterns[i]);
+        for (int p = 0; p < NumPorts; p++) rx_meters[p].clear_figures();
+        partner_load(window, patterns[i]);
+        wait_quiet();
+        rx_figures(flit_max, flit_min, last_max, gap_max, flit_mean, run_max, count_max, vcs, span_max,
+                   late_max);
+        metrics.push_back($sformatf(
+            "METRIC %s credit_round_trip_full_load packets=%s vcs=%0d per_flit_max=%0d per_flit_mean=%0.1f last_flit_max=%0d span_max=%0d late_max=%0d longest_gap=%0d return_run_max=%0d count_max=%0d window=%0d",
+            cfg.name(), patterns[i] == 0 ? "mix" : $sformatf("%0dflit", patterns[i]), vcs, flit_max,
+            flit_mean, last_max, span_max, late_max, gap_max, run_max, count_max, window));
+        if (patterns[i] == 1) begin
+          metrics.push_back($sformatf(
+              "METRIC %s credit_round_trip_return_wait longest=%0d stated=%0d %s", cfg.name(),
+              flit_max - zero_load_one, LoopWait, choose(flit_max <= LoopCycles[1] + LoopWait, "met", "MISSED")));
+          if (flit_max > LoopCycles[1] + LoopWait) begin
+            dv_error($sformatf("credit round trip of 1-flit packets under full load is %0d cycles, stated %0d + %0d",
+                               flit_max, LoopCycles[1], LoopWait));
+          end
+        end
+      end
+      drain_and_check();
+    endtask
+
+    function int unsigned rx_min_last();
+      int unsigned least;
+      least = 32'hFFFF_FFFF;
+      for (int p = 0; p < NumPorts; p++) if (rx_meters[p].last_min < least) least = rx_meters[p].last_min;
+      return least;
+    endfunction
+
+    // WATCHDOG AGAINST THIS ROUTER AS A NEIGHBOR
+    // Every output sits behind a sink that returns credits as this router does as a
+    // downstream, and every port's watchdog has the lowest timeout that the interface notes
+    // call safe against such a neighbor. In the dragonfly build the roles repeat global,
+    // terminal, local, local, which gives an output up to six VCs. The same packet streams
+    // run first with credits returned at once, as the reference for the rate, then with the
+    // neighbor sinks. The credits do not limit the rate, so the model predicts the same rate
+    // for both, and no VC may enter drain.
+    okr_rng port_streams[NumPorts];
+    bit     drain_seen;
+    bit     status_watch_done;
+
+    function void neighbor_roles();
+      if (Build == BuildDragonfly) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          case (p % 4)
+            0: cfg.role[p] = RoleGlobal;
+            1: cfg.role[p] = RoleTerminal;
+            default: cfg.role[p] = RoleLocal;
+          endcase
+        end
+      end
+    endfunction
+
+    function okr_packet neighbor_packet(int unsigned in_port);
+      okr_rng saved;
+      okr_packet pkt;
+      saved = rng;
+      rng = port_streams[in_port];
+      pkt = null;
+      for (int attempt = 0; attempt < 50 && pkt == null; attempt++) begin
+        int unsigned vc;
+        vc = rng.below(NumVcs);
+        if (!cfg.in_vc_legal(in_port, vc)) continue;
+        pkt = vc_packet(in_port, vc, rng.below(NumPorts), mix_length());
+        if (pkt.pred.fate != FateDeliver) pkt = null;
+      end
+      rng = saved;
+      return pkt;
+    endfunction
+
+    task neighbor_load(int unsigned cycles);
+      for (int n = 0; n < int'(cycles); n++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          while (rx_agents[p].queued() < 8) begin
+            okr_packet pkt;
+            pkt = neighbor_packet(p);
+            if (pkt == null) begin
+              dv_error($sformatf("testbench: no deliverable packet found for input %0d", p));
+              break;
+            end
+            send(pkt);
+          end
+        end
+        @(posedge clk);
+      end
+    endtask
+
+    task watch_drain_status();
+      status_watch_done = 1'b0;
+      while (!traffic_stop) begin
+        for (int p = 0; p < NumPorts && !traffic_stop; p++) begin
+          bit [31:0] data;
+          apb_read(port_addr(p, OffStatus), data);
+          if (data[15:8] != 0 && !drain_seen) begin
+            drain_seen = 1'b1;
+            dv_error($sformatf("port %0d: VCs %b in drain against a neighbor like this router", p,
+                               data[15:8]));
+          end
+        end
+      end
+      status_watch_done = 1'b1;
+    endtask
+
+    task watch_drain_pin();
+      while (!traffic_stop) begin
+        @(negedge clk);
+        if (irq && !drain_seen) begin
+          drain_seen = 1'b1;
+          dv_error($sformatf("cycle %0d: drain count seen at irq_o against a neighbor like this router",
+                             cycle));
+        end
+      end
+    endtask
+
+    function longint unsigned total_out_flits();
+      longint unsigned total;
+      total = 0;
+      for (int p = 0; p < NumPorts; p++) total += sb.window_out_flits[p];
+      return total;
+    endfunction
+
+    function int unsigned tx_span_max();
+      tx_span_max = 0;
+      for (int p = 0; p < NumPorts; p++) if (tx_meters[p].span_max > tx_span_max) tx_span_max = tx_meters[p].span_max;
+    endfunction
+
+    function int unsigned tx_late_max();
+      tx_late_max = 0;
+      for (int p = 0; p < NumPorts; p++) if (tx_meters[p].late_max > tx_late_max) tx_late_max = tx_meters[p].late_max;
+    endfunction
+
+    task test_wdog_neighbor();
+      int unsigned lengths[3] = '{1, 5, 9};
+      int unsigned below;
+      int unsigned timeout;
+      int unsigned window;
+      int unsigned gap_max;
+      int unsigned gap_port;
+      bit [63:0] stream_seed;
+      longint unsigned reference_flits[NumPorts];
+      longint unsigned reference_total;
+      longint unsigned neighbor_total;
+      int worst;
+      int change;
+      build_env(1'b0);
+      neighbor_roles();
+      below = 0;
+      void'($value$plusargs("wdog_below=%d", below));
+      timeout = WdogSafe - below;
+      for (int p = 0; p < NumPorts; p++) cfg.wdog_timeout[p] = timeout;
+      reset_router();
+      configure_router();
+      bring_up();
+      for (int p = 0; p < NumPorts; p++) begin
+        tx_meters[p] = new();
+        tx_meters[p].on = 1'b1;
+        tx_agents[p].release_after_header = NeighborAfterHeader;
+        tx_agents[p].release_after_tail = NeighborAfterTail;
+        tx_agents[p].policy = CreditNeighbor;
+      end
+
+      // The sinks' own round trip at zero load matches the router's
+      foreach (lengths[i]) begin
+        for (int p = 0; p < NumPorts; p++) tx_meters[p].clear_figures();
+        for (int n = 0; n < int'(NumPorts); n++) begin
+          okr_packet pkt;
+          int unsigned waited;
+          do pkt = uniform_packet(rng.below(NumPorts), n, lengths[i], 1'b0);
+          while (pkt.pred.fate != FateDeliver);
+          send_and_wait(pkt);
+          waited = 0;
+          while (!tx_meters[n].paid() && waited < 200) begin
+            @(posedge clk);
+            waited++;
+          end
+          wait_cycles(4);
+          if (tx_meters[n].flit_max != LoopCycles[lengths[i]] ||
+              tx_meters[n].flit_min != LoopCycles[lengths[i]]) begin
+            dv_error($sformatf("testbench: sink %0d returns %0d-flit credits after %0d to %0d cycles, the router after %0d",
+                               n, lengths[i], tx_meters[n].flit_min, tx_meters[n].flit_max,
+                               LoopCycles[lengths[i]]));
+          end
+        end
+      end
+
+      // Reference rate, credits returned at once
+      apb_write(AddrIrqEnable, 32'h1 << CauseDrain);
+      window = NumPorts >= 16 ? 2000 : 4000;
+      stream_seed = rng.next64();
+      for (int p = 0; p < NumPorts; p++) begin
+        rx_agents[p].gap_percent = 0;
+        rx_agents[p].max_active  = NumVcs;
+        tx_agents[p].policy = CreditImmediate;
+        port_streams[p] = new(stream_seed ^ (64'(p) << 40));
+      end
+      neighbor_load(500);
+      sb.window_on = 1'b1;
+      neighbor_load(window);
+      sb.window_on = 1'b0;
+      reference_total = total_out_flits();
+      for (int p = 0; p < NumPorts; p++) begin
+        reference_flits[p] = sb.window_out_flits[p];
+        sb.window_out_flits[p] = 0;
+      end
+      traffic_stop = 1'b1;
+      wait_quiet();
+
+      // The same streams against the neighbor sinks
+      for (int p = 0; p < NumPorts; p++) begin
+        tx_agents[p].policy = CreditNeighbor;
+        tx_meters[p].clear_figures();
+        port_streams[p] = new(stream_seed ^ (64'(p) << 40));
+      end
+      traffic_stop = 1'b0;
+      drain_seen = 1'b0;
+      fork
+        watch_drain_status();
+        watch_drain_pin();
+      join_none
+      neighbor_load(500);
+      sb.window_on = 1'b1;
+      neighbor_load(window);
+      sb.window_on = 1'b0;
+      neighbor_total = total_out_flits();
+      traffic_stop = 1'b1;
+      wait (status_watch_done);
+      wait_quiet();
+
+      // Rates and the longest wait for a return at the tx pins
+      worst = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        int output_change;
+        output_change = reference_flits[p] == 0 ? 0 :
+            int'((longint'(sb.window_out_flits[p]) - longint'(reference_flits[p])) * 1000 / longint'(reference_flits[p]));
+        if (output_change < 0) output_change = -output_change;
+        if (output_change > worst) worst = output_change;
+      end
+      gap_max = 0;
+      gap_port = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (tx_meters[p].gap_max > gap_max) begin
+          gap_max = tx_meters[p].gap_max;
+          gap_port = p;
+        end
+      end
+      metrics.push_back($sformatf(
+          "METRIC %s wdog_neighbor timeout=%0d stated_safe=%0d drain_seen=%0d longest_gap_at_tx=%0d (port %0d) vcs_at_tx=%0d span_max=%0d late_max=%0d",
+          cfg.name(), timeout, WdogSafe, drain_seen, gap_max, gap_port, $countones(tx_meters[gap_port].vcs_seen),
+          tx_span_max(), tx_late_max()));
+      change = int'((longint'(neighbor_total) - longint'(reference_total)) * 1000 / longint'(reference_total));
+      if (change < 0) change = -change;
+      metrics.push_back($sformatf(
+          "METRIC %s wdog_neighbor accepted_reference=%0.4f accepted_neighbor=%0.4f change=%0.1f%% bound=%0.1f%% worst_output_change=%0.1f%% window=%0d %s",
+          cfg.name(), real'(reference_total) / real'(window * NumPorts),
+          real'(neighbor_total) / real'(window * NumPorts), real'(change) / 10.0,
+          real'(NeighborRateBound) / 10.0, real'(worst) / 10.0, window,
+          choose(change <= int'(NeighborRateBound), "met", "MISSED")));
+      if (gap_max > LoopGap) begin
+        dv_error($sformatf("output %0d waited %0d cycles for a return on a VC with flits in flight, stated %0d",
+                           gap_port, gap_max, LoopGap));
+      end
+      if (change > int'(NeighborRateBound)) begin
+        dv_error($sformatf("the rate against the neighbor sinks changed by %0.1f%%, bound %0.1f%%",
+                           real'(change) / 10.0, real'(NeighborRateBound) / 10.0));
+      end
+      drain_and_check();
+    endtask
+
   endclass
 
   // MAIN
@@ -3866,6 +4434,8 @@ module tb_router #(
       "link_residue": tests.test_link_residue();
       "port_reset_hold": tests.test_port_reset_hold();
       "downstream_residue": tests.test_downstream_residue();
+      "credit_round_trip": tests.test_credit_round_trip();
+      "wdog_neighbor": tests.test_wdog_neighbor();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -341,6 +341,24 @@ one (VC, count) pair per cycle, round robin, can take a cycle for each VC
 with credits pending, so a timeout near ``NumVcs`` can drain a VC while all
 VCs are busy.
 
+This router as a downstream returns, at zero load, the credit of flit i of a
+packet (counted from 0) in cycle max(h + 11, t + 6) + i, where h and t are the
+cycles in which the header and the tail were at ``rx_flit_i``. For flits back
+to back that is 11 cycles per flit up to 6 flits and 14 for a 9-flit packet. A
+pending credit waits for its turn one cycle for each other VC with credits
+pending, at most 7 while its VC has no more than 15 pending. Because a packet
+is released at its tail and read after the packets released before it, the
+longest wait for a return on a VC with flits in flight depends on how the
+upstream spreads its packets. When eight VCs share the link and each flit
+follows the one before on its VC within eight cycles, the tail of a 9-flit
+packet comes up to 64 cycles after its header, and up to 72 flits can be read
+ahead of it. With 6 cycles to its release and 7 of return wait that gives 149
+cycles, so ``WDOG_TIMEOUT`` must be at least 150 against this router as a
+neighbor whose outputs are not congested. An upstream that spreads its packets
+further, such as the Clos build with larger ``CLOS_WEIGHTS``, needs a longer
+timeout in proportion. ``make test`` checks these figures (``credit_round_trip``
+and ``wdog_neighbor``).
+
 While a VC drains:
 
 * A packet that had started is still sent, because its credits are taken.

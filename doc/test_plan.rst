@@ -181,6 +181,48 @@ expected values come from the interface notes and the register header.
        in the first cycle after reset, and ``pready_o`` low in reset and for two
        cycles after it
 
+Credit loop tests
+-----------------
+
+Two router tests check the figures that the stuck-output watchdog section of
+the interface notes gives for this router as a downstream. Both run at radix 4
+and 16 in both builds. They take their credit times at the pins, where a flit
+waits for a return on its VC, oldest first, and a VC with flits in flight waits
+from its oldest flit or its last return to the next return, as the output's
+timer does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``credit_round_trip``
+     - Zero-load packets of 1, 5 and 9 flits from every input, each credit
+       returned by max(h + 11, t + 6) + i. Then full load on every VC the
+       input accepts (six at a local port of the dragonfly build, eight in the
+       Clos build), each input to its own output: 1-flit packets within the
+       round trip plus the 7-cycle return wait. The figures of 9-flit and mixed
+       packets under full load are reported and not checked, because the
+       testbench's rx model interleaves its VCs at random and so spreads a
+       packet over more than 64 cycles
+   * - ``wdog_neighbor``
+     - Every sink returns credits as this router does as a downstream
+       (release at max(h + 11, t + 6), one flit read per cycle in tail order,
+       one round-robin return per cycle), which is first checked against the
+       zero-load round trip. ``WDOG_TIMEOUT`` is 150 on every port, and full
+       load runs on every VC (dragonfly roles global, terminal, local, local in
+       turn). No VC may enter drain, seen by polling ``STATUS`` and by
+       ``irq_o`` for drain counts, no packet may be lost, the longest wait for
+       a return at the tx pins must stay within 149 cycles, and the outputs
+       together must carry the rate of the same packet streams with credits
+       returned at once, within 1%
+
+The sink model reads released packets in tail order, while the router serves
+its 64 queues round robin and lets a read yield to a write, so the router can
+hold a credit longer than the sink does. ``STATUS`` is polled one port at a
+time, so a drain that discards nothing and ends within a polling round can be
+missed.
+
 Mutants
 -------
 

@@ -1,5 +1,6 @@
 [tasks]
-conservation
+conservation_low
+conservation_high
 residue
 pool
 
@@ -12,7 +13,8 @@ residue: depth 2
 smtbmc bitwuzla
 
 [script]
-conservation: read_slang -D OKR_NO_ASSERT okr_pkg.sv okr_rr_arb.sv okr_rx_acct.sv okr_rx_credit.sv rx_credit_fv.sv --top okr_rx_credit_fv
+conservation_low: read_slang -D OKR_NO_ASSERT -D FV_LOW_VCS okr_pkg.sv okr_rr_arb.sv okr_rx_acct.sv okr_rx_credit.sv rx_credit_fv.sv --top okr_rx_credit_fv
+conservation_high: read_slang -D OKR_NO_ASSERT -D FV_HIGH_VCS okr_pkg.sv okr_rr_arb.sv okr_rx_acct.sv okr_rx_credit.sv rx_credit_fv.sv --top okr_rx_credit_fv
 residue: read_slang -D OKR_NO_ASSERT -D FV_RESIDUE okr_pkg.sv okr_rr_arb.sv okr_rx_acct.sv okr_rx_credit.sv rx_credit_fv.sv --top okr_rx_credit_fv
 pool: read_slang -D OKR_NO_ASSERT -D FV_POOL okr_pkg.sv okr_rr_arb.sv okr_rx_acct.sv okr_rx_credit.sv rx_credit_fv.sv --top okr_rx_credit_fv
 prep -top okr_rx_credit_fv

@@ -15,6 +15,16 @@ module okr_rx_credit_fv
   localparam int unsigned CountW = 10;
   localparam int unsigned SumW = CountW + 4;
 
+  // The conservation proof is split by VC into two tasks that run side by side. Each
+  // proves its own four VCs and the shared helpers, and takes nothing from the other.
+`ifdef FV_HIGH_VCS
+  localparam logic [NumVcs-1:0] ProvedVcs = 8'hf0;
+`elsif FV_LOW_VCS
+  localparam logic [NumVcs-1:0] ProvedVcs = 8'h0f;
+`else
+  localparam logic [NumVcs-1:0] ProvedVcs = '1;
+`endif
+
   // RESET
   // The initial value is formal-only. It holds reset in the first cycle and never again.
   logic started_q = 1'b0;
@@ -255,7 +265,8 @@ module okr_rx_credit_fv
   owed_residue_p: assert property (@(posedge clk_i) !rst_ni || owed_ok);
 `else
   conserved_p:
-  assert property (@(posedge clk_i) !rst_ni || !session_q || !session || conserved == '1);
+  assert property (@(posedge clk_i) !rst_ni || !session_q || !session
+                   || (conserved & ProvedVcs) == ProvedVcs);
 `endif
 
   // HELPERS
@@ -293,7 +304,8 @@ module okr_rx_credit_fv
   counts_m: assume property (@(posedge clk_i) !rst_ni || !session_q || counts_ok == '1);
 `elsif FV_RESIDUE
 `else
-  counts_h: assert property (@(posedge clk_i) !rst_ni || !session_q || counts_ok == '1);
+  counts_h:
+  assert property (@(posedge clk_i) !rst_ni || !session_q || (counts_ok & ProvedVcs) == ProvedVcs);
 `endif
   load_h:
   assert property (@(posedge clk_i) !rst_ni || u_credit.load_q == (session_q && start_q));

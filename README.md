@@ -139,9 +139,9 @@ The formal tasks run at radix 4 with these depths and reductions:
 | `output:glue` | the output port drives its tx credit unit as the `tx_credit` tasks assume: reload in the first cycle the link is seen up, returns and starts accepted from the next, the raw credit input and the `DS_CREDITS` sizes passed straight through, at most one start per cycle, only in a session out of port reset, and never for more flits than the VC's available credits (given the reserve bound of `tx_credit:pool`) | 3 |
 | `tx_credit:pool` (3 pool sizes) | outstanding credits beyond the reserve never exceed the shared pool, every VC loaded at link-up, and the reserve left to a VC never exceeds its available credits | 4 |
 | `tx_credit:conservation` (3 pool sizes) | outstanding equals unsent plus held downstream plus still owed plus returning, and the downstream's pool and buffer with its residue never overflow, for a downstream that owes its whole buffer at each link-up and pays only beyond its residue | 4 |
-| `rx_credit:conservation` | per VC, the upstream's count equals held plus owed, paid, pending, dropped and wire credits, across sessions with any residue | 2 |
+| `rx_credit:conservation_low`, `rx_credit:conservation_high` | per VC, the upstream's count equals held plus owed, paid, pending, dropped and wire credits, across sessions with any residue, and the per-VC count bounds. The low task proves VCs 0 to 3 and the high task VCs 4 to 7 | 2 |
 | `rx_credit:residue` | owed credits equal the payable count plus the residue once the payable count is loaded (writes assumed to find a free slot) | 2 |
-| `rx_credit:pool` | no overrun from an upstream that keeps the same accounting, shared pool within 184, no slot free in the start cycle (traffic on 4 VCs, owed on 8). Takes conservation and the per-VC count bounds as proved by `rx_credit:conservation` | 2 |
+| `rx_credit:pool` | no overrun from an upstream that keeps the same accounting, shared pool within 184, no slot free in the start cycle (traffic on 4 VCs, owed on 8). Takes conservation and the per-VC count bounds of all eight VCs as proved by the two conservation tasks | 2 |
 | `sw_alloc:locks` | no interleaving within a column VC, column credits within depth | 4 |
 | `sw_alloc:bound` | a request that stays eligible is granted within 62 cycles (2 row buffers, 2 output rows) | 2 |
 | `rr_arb:start_bound` | a held start request of the output is granted within 8 cycles | 10 |
@@ -149,16 +149,20 @@ The formal tasks run at radix 4 with these depths and reductions:
 | `col_buf:drain_bound` | a held drain request of a column buffer is picked within 8 cycles | 14 |
 | `row_buf:in_order`, `col_buf:in_order` | every flit is read once, in order per VC | 3 |
 
-The three rx credit tasks share one model of the upstream and the buffer. The
+The four rx credit tasks share one model of the upstream and the buffer. The
 buffer model keeps the flits of the session per VC and in total, and the
-residue of earlier sessions. `rx_credit:conservation` proves conservation and
-the count bounds (each VC's upstream count within 193, and the held, pending
-and returning counts within it) for any upstream that stays below 193 per VC
-and any slot availability that is empty when a session starts.
-`rx_credit:pool` assumes both. Its upstream keeps the buffer's accounting
-and sends on VCs 0 to 3, and its accounting is empty at a session start
-(`start_full_p`, proved there), so every run of the pool task is also a run
-of the conservation task.
+residue of earlier sessions. The two conservation tasks prove conservation
+and the count bounds (each VC's upstream count within 193, and the held,
+pending and returning counts within it) for any upstream that stays below
+193 per VC and any slot availability that is empty when a session starts.
+`rx_credit:conservation_low` proves them for VCs 0 to 3 and
+`rx_credit:conservation_high` for VCs 4 to 7. Neither task assumes anything
+about the other's VCs, and both prove the shared helpers (the registered
+drop, the load cycle, and all eight VCs idle outside a session).
+`rx_credit:pool` assumes conservation and the count bounds on all eight VCs.
+Its upstream keeps the buffer's accounting and sends on VCs 0 to 3, and its
+accounting is empty at a session start (`start_full_p`, proved there), so
+every run of the pool task is also a run of both conservation tasks.
 
 The radix-64 figures come from one `make accept` with two jobs on commit
 966075e, started on a clean clone, in which all 26 runs of `dv/accept.list`

@@ -1,5 +1,7 @@
 [tasks]
 ownership
+chains
+chains_wide manual
 
 [options]
 mode prove
@@ -9,9 +11,13 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D OKR_NO_ASSERT okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=16
+ownership: read_slang -D OKR_NO_ASSERT okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=16
+chains: read_slang --unroll-limit=20000 -D OKR_NO_ASSERT -D FV_CHAINS okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=8 -G IngressVcs=1 -G OutVcs=1
+chains_wide: read_slang --unroll-limit=20000 -D OKR_NO_ASSERT -D FV_CHAINS okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=8 -G IngressVcs=2 -G OutVcs=8
 prep -top okr_inbuf_fv
 async2sync
+chains: memory_map
+chains_wide: memory_map
 
 [files]
 ../rtl/common/okr_assert.svh

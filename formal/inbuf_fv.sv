@@ -3,6 +3,8 @@ module okr_inbuf_fv
   import okr_pkg::*;
 #(
     parameter int unsigned Slots = 16,
+    parameter int unsigned IngressVcs = 2,  // VCs that carry traffic in the chain proof
+    parameter int unsigned OutVcs = 8,  // output VCs that released packets take
     localparam int unsigned BankSize = Slots / IbufBanks,
     localparam int unsigned BankSizeW = $clog2(BankSize),
     localparam int unsigned BankCountW = $clog2(BankSize + 1)
@@ -136,5 +138,370 @@ module okr_inbuf_fv
   residue_count_p:
   assert property (@(posedge clk_i) !rst_ni
                    || 32'(residue_count) == $countones(u_dut.residue_q));
+
+`ifdef FV_CHAINS
+  // INGRESS MODEL
+  // The ingress writes the flits of a packet in order on its VC, and starts a packet over
+  // an open one only while it discards that one. It releases or discards only closed
+  // packets that it holds, one decision per VC and cycle, and keeps at most eight closed
+  // packets per VC. It writes only while the buffer has a free slot, which the rx
+  // accounting ensures in the router. Traffic uses the first IngressVcs VCs and releases
+  // take the first OutVcs output VCs.
+  localparam int unsigned ClosedDepth = 8;
+  localparam int unsigned ClosedCountW = $clog2(ClosedDepth + 1);
+
+  logic [NumVcs-1:0]                   model_open_q;
+  logic [NumVcs-1:0][ClosedCountW-1:0] model_closed_q;
+  logic                                wr_joins;
+  logic                                wr_closes;
+  logic                                disc_closed;
+
+  assign wr_joins = wr_i.valid && !wr_i.first && disc_i.valid && disc_i.open
+      && disc_i.vc == wr_i.vc;
+  assign wr_closes = wr_i.valid && wr_i.last && !wr_joins;
+  assign disc_closed = disc_i.valid && !disc_i.open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_open_q   <= '0;
+      model_closed_q <= '0;
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (disc_i.valid && disc_i.open && disc_i.vc == VcW'(v)) begin
+          model_open_q[v] <= 1'b0;
+        end
+        if (wr_i.valid && wr_i.vc == VcW'(v) && !wr_joins) begin
+          model_open_q[v] <= !wr_i.last;
+        end
+        model_closed_q[v] <= model_closed_q[v] + ClosedCountW'(wr_closes && wr_i.vc == VcW'(v))
+            - ClosedCountW'((rel_i.valid && rel_i.vc == VcW'(v))
+                            || (disc_closed && disc_i.vc == VcW'(v)));
+      end
+    end
+  end
+
+  write_slot_m: assume property (@(posedge clk_i) !wr_i.valid || free_count != '0);
+  write_vc_m: assume property (@(posedge clk_i) !wr_i.valid || 32'(wr_i.vc) < IngressVcs);
+  write_open_m:
+  assume property (@(posedge clk_i) !wr_i.valid || wr_i.first || model_open_q[wr_i.vc]);
+  write_first_m:
+  assume property (@(posedge clk_i) !wr_i.valid || !wr_i.first || !model_open_q[wr_i.vc]
+                   || (disc_i.valid && disc_i.open && disc_i.vc == wr_i.vc));
+  write_close_m:
+  assume property (@(posedge clk_i) !wr_closes || 32'(model_closed_q[wr_i.vc]) < ClosedDepth);
+  release_vc_m: assume property (@(posedge clk_i) !rel_i.valid || 32'(rel_i.desc.out_vc) < OutVcs);
+  release_held_m:
+  assume property (@(posedge clk_i) !rel_i.valid || model_closed_q[rel_i.vc] != '0);
+  discard_held_m:
+  assume property (@(posedge clk_i) !disc_closed || (model_closed_q[disc_i.vc] != '0
+                   && !(rel_i.valid && rel_i.vc == disc_i.vc)));
+  discard_open_m:
+  assume property (@(posedge clk_i) !disc_i.valid || !disc_i.open || model_open_q[disc_i.vc]);
+
+  // DESIGN STATE BY CHAIN
+  localparam int unsigned SlotIdxW = $clog2(Slots);
+  localparam int unsigned QueueCount = NumVcs * NumCols;
+  localparam int unsigned EntryW = $clog2(ClosedDepth);
+
+  logic [NumVcs-1:0][ClosedDepth-1:0][SlotW-1:0] closed_head;
+  logic [NumVcs-1:0][ClosedDepth-1:0][SlotW-1:0] closed_tail;
+  logic [NumVcs-1:0][ClosedDepth-1:0]            closed_live;
+  logic [NumVcs-1:0][     EntryW-1:0]            closed_rd;
+  logic [NumVcs-1:0][     EntryW-1:0]            closed_wr;
+  logic [NumVcs-1:0][ClosedCountW-1:0]           closed_count;
+
+  for (genvar v = 0; v < NumVcs; v++) begin : gen_closed
+    assign closed_rd[v] = u_dut.gen_closed[v].u_closed.rd_ptr_q;
+    assign closed_wr[v] = u_dut.gen_closed[v].u_closed.wr_ptr_q;
+    assign closed_count[v] = u_dut.gen_closed[v].u_closed.count_q;
+    for (genvar e = 0; e < ClosedDepth; e++) begin : gen_entry
+      assign closed_head[v][e] = u_dut.gen_closed[v].u_closed.data_q[e][LenW+SlotW+:SlotW];
+      assign closed_tail[v][e] = u_dut.gen_closed[v].u_closed.data_q[e][LenW+:SlotW];
+      assign closed_live[v][e] = 32'(EntryW'(EntryW'(e) - closed_rd[v])) < 32'(closed_count[v]);
+    end
+  end
+
+  logic [Slots-1:0][SlotW-1:0] next_slot;
+  logic [Slots-1:0]            last_flag;
+
+  for (genvar s = 0; s < Slots; s++) begin : gen_next
+    assign next_slot[s] = u_dut.next_q[s];
+    assign last_flag[s] = u_dut.last_q[s];
+  end
+
+  logic [QueueCount-1:0]            queue_valid;
+  logic [QueueCount-1:0][SlotW-1:0] queue_head;
+  logic [QueueCount-1:0][SlotW-1:0] queue_tail;
+
+  // The queue in the read register is checked out, and its chain starts at the read slot.
+  always_comb begin
+    for (int q = 0; q < QueueCount; q++) begin
+      queue_valid[q] = !u_dut.u_sched.empty_q[q];
+      queue_head[q]  = u_dut.u_sched.head_q[q];
+      queue_tail[q]  = u_dut.u_sched.tail_q[q];
+      if (u_dut.u_sched.rd_valid_q && 32'(u_dut.u_sched.rd_queue_q) == q) begin
+        queue_valid[q] = 1'b1;
+        queue_head[q]  = u_dut.u_sched.rd_slot_q;
+      end
+    end
+  end
+
+  // CHAIN OWNERS
+  // Every slot carries the chain that owns it, and the slots of a chain are kept in a
+  // strict order (before_q) that the next pointers follow. When chains are joined, the
+  // slots that stay in their chain come first, then the slots that move in, then a slot
+  // written in the same cycle.
+  localparam logic [2:0] OwnFree = 3'd0;
+  localparam logic [2:0] OwnOpen = 3'd1;
+  localparam logic [2:0] OwnClosed = 3'd2;
+  localparam logic [2:0] OwnQueue = 3'd3;
+  localparam logic [2:0] OwnWalk = 3'd4;
+  localparam logic [2:0] OwnRead = 3'd5;  // read, freed in the next cycle
+
+  typedef struct packed {
+    logic [2:0]        kind;
+    logic [3:0]        index;  // VC, or queue
+    logic [EntryW-1:0] entry;  // closed packet
+  } owner_t;
+
+  owner_t [Slots-1:0]            owner_q;
+  owner_t [Slots-1:0]            owner_d;
+  logic   [Slots-1:0][Slots-1:0] before_q;
+  logic   [Slots-1:0][Slots-1:0] before_d;
+  logic   [Slots-1:0][      1:0] stage;
+
+  function automatic logic [SlotIdxW-1:0] slot_index(logic [SlotW-1:0] slot);
+    return slot[SlotIdxW-1:0];
+  endfunction
+
+  function automatic logic is_chained(owner_t own);
+    return own.kind inside {OwnOpen, OwnClosed, OwnQueue, OwnWalk};
+  endfunction
+
+  owner_t         new_owner;
+  logic [VcW-1:0] disc_vc;
+  logic [VcW-1:0] rel_vc;
+
+  assign disc_vc = disc_i.vc;
+  assign rel_vc  = rel_i.vc;
+
+  always_comb begin
+    new_owner = '{kind: OwnOpen, index: 4'(wr_i.vc), entry: '0};
+    if (u_dut.wr_joins_disc) begin
+      new_owner = '{kind: OwnWalk, index: 4'(wr_i.vc), entry: '0};
+    end else if (u_dut.close) begin
+      new_owner = '{kind: OwnClosed, index: 4'(wr_i.vc), entry: closed_wr[wr_i.vc]};
+    end
+
+    for (int s = 0; s < Slots; s++) begin
+      owner_d[s] = owner_q[s];
+
+      // Decisions and closes
+      if (disc_i.valid && disc_i.open && owner_q[s].kind == OwnOpen
+          && owner_q[s].index == 4'(disc_vc)) begin
+        owner_d[s] = '{kind: OwnWalk, index: 4'(disc_vc), entry: '0};
+      end else if (disc_closed && owner_q[s].kind == OwnClosed
+                   && owner_q[s].index == 4'(disc_vc)
+                   && owner_q[s].entry == closed_rd[disc_vc]) begin
+        owner_d[s] = '{kind: OwnWalk, index: 4'(disc_vc), entry: '0};
+      end else if (rel_i.valid && owner_q[s].kind == OwnClosed
+                   && owner_q[s].index == 4'(rel_vc) && owner_q[s].entry == closed_rd[rel_vc]) begin
+        owner_d[s] = '{kind: OwnQueue, index: 4'(u_dut.rel_queue), entry: '0};
+      end else if (u_dut.close && !u_dut.wr_starts && owner_q[s].kind == OwnOpen
+                   && owner_q[s].index == 4'(wr_i.vc)) begin
+        owner_d[s] = '{kind: OwnClosed, index: 4'(wr_i.vc), entry: closed_wr[wr_i.vc]};
+      end
+
+      // Reads and frees
+      if (u_dut.read_go && owner_q[s].kind == OwnQueue
+          && slot_index(u_dut.rd_slot) == SlotIdxW'(s)) begin
+        owner_d[s] = '{kind: OwnRead, index: '0, entry: '0};
+      end
+      if (u_dut.out_valid_q && slot_index(u_dut.out_slot_q) == SlotIdxW'(s)) begin
+        owner_d[s] = '0;
+      end
+      if (u_dut.walk_valid && slot_index(u_dut.walk_slot) == SlotIdxW'(s)) begin
+        owner_d[s] = '0;
+      end
+
+      // Write
+      stage[s] = (owner_d[s] == owner_q[s]) ? 2'd0 : 2'd1;
+      if (u_dut.alloc && slot_index(u_dut.wr_slot) == SlotIdxW'(s)) begin
+        owner_d[s] = new_owner;
+        stage[s]   = 2'd2;
+      end
+    end
+
+    for (int s = 0; s < Slots; s++) begin
+      for (int t = 0; t < Slots; t++) begin
+        before_d[s][t] = is_chained(owner_d[s]) && owner_d[s] == owner_d[t]
+            && ((stage[s] != 2'd2 && stage[t] != 2'd2 && owner_q[s] == owner_q[t])
+                ? before_q[s][t] : stage[s] < stage[t]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q  <= '0;
+      before_q <= '0;
+    end else begin
+      owner_q  <= owner_d;
+      before_q <= before_d;
+    end
+  end
+
+  // Ends of the chain that owns each slot
+  logic [Slots-1:0]            chained;
+  logic [Slots-1:0]            end_valid;
+  logic [Slots-1:0][SlotW-1:0] end_head;
+  logic [Slots-1:0][SlotW-1:0] end_tail;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      chained[s]   = is_chained(owner_q[s]);
+      end_valid[s] = 1'b0;
+      end_head[s]  = '0;
+      end_tail[s]  = '0;
+      case (owner_q[s].kind)
+        OwnOpen: begin
+          end_valid[s] = 32'(owner_q[s].index) < IngressVcs
+              && u_dut.open_valid_q[owner_q[s].index[VcW-1:0]];
+          end_head[s] = u_dut.open_head_q[owner_q[s].index[VcW-1:0]];
+          end_tail[s] = u_dut.open_tail_q[owner_q[s].index[VcW-1:0]];
+        end
+        OwnClosed: begin
+          end_valid[s] = 32'(owner_q[s].index) < IngressVcs
+              && closed_live[owner_q[s].index[VcW-1:0]][owner_q[s].entry];
+          end_head[s] = closed_head[owner_q[s].index[VcW-1:0]][owner_q[s].entry];
+          end_tail[s] = closed_tail[owner_q[s].index[VcW-1:0]][owner_q[s].entry];
+        end
+        OwnQueue: begin
+          end_valid[s] = queue_valid[owner_q[s].index];
+          end_head[s]  = queue_head[owner_q[s].index];
+          end_tail[s]  = queue_tail[owner_q[s].index];
+        end
+        OwnWalk: begin
+          end_valid[s] = 32'(owner_q[s].index) < IngressVcs
+              && u_dut.u_walker.list_valid_q[owner_q[s].index[VcW-1:0]];
+          end_head[s] = u_dut.u_walker.list_head_q[owner_q[s].index[VcW-1:0]];
+          end_tail[s] = u_dut.u_walker.list_tail_q[owner_q[s].index[VcW-1:0]];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // CHAIN INVARIANTS
+  // The order is strict and total on the slots of each chain and relates no others. The
+  // head comes first and the tail last, and every other slot's next pointer names the slot
+  // right after it. So every chain runs from its head to its tail through all of its slots,
+  // and no slot is on two chains.
+  logic [Slots-1:0] slot_ok;
+  logic [Slots-1:0] order_ok;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      logic [SlotW-1:0] next;
+      logic             has_before;
+      logic             has_after;
+      next = next_slot[s];
+      slot_ok[s] = u_dut.owned_q[s] == (owner_q[s].kind != OwnFree)
+          && (owner_q[s].kind == OwnRead)
+             == (u_dut.out_valid_q && slot_index(u_dut.out_slot_q) == SlotIdxW'(s))
+          && owner_q[s].kind <= OwnRead
+          && (owner_q[s].kind == OwnClosed || owner_q[s].entry == '0)
+          && (chained[s] || owner_q[s].index == '0);
+      has_before = 1'b0;
+      has_after  = 1'b0;
+      for (int t = 0; t < Slots; t++) begin
+        has_before |= before_q[t][s];
+        has_after  |= before_q[s][t];
+      end
+      if (chained[s]) begin
+        slot_ok[s] &= end_valid[s]
+            && (!has_before || slot_index(end_head[s]) != SlotIdxW'(s))
+            && (!has_after || slot_index(end_tail[s]) != SlotIdxW'(s));
+        if (slot_index(end_tail[s]) != SlotIdxW'(s)) begin
+          slot_ok[s] &= 32'(next) < Slots && before_q[s][slot_index(next)];
+          for (int u = 0; u < Slots; u++) begin
+            slot_ok[s] &= !(before_q[s][u] && before_q[u][slot_index(next)]);
+          end
+        end
+      end
+
+      order_ok[s] = !before_q[s][s];
+      for (int t = 0; t < Slots; t++) begin
+        if (before_q[s][t]) begin
+          order_ok[s] &= chained[s] && owner_q[t] == owner_q[s];
+          for (int u = 0; u < Slots; u++) begin
+            order_ok[s] &= !before_q[t][u] || before_q[s][u];
+          end
+        end
+        if (t != s && chained[s] && owner_q[t] == owner_q[s]) begin
+          order_ok[s] &= before_q[s][t] || before_q[t][s];
+        end
+      end
+    end
+  end
+
+  // The ends of every live chain are owned by it, and packets end on a last flit.
+  function automatic logic ends_ok(logic [SlotW-1:0] head, logic [SlotW-1:0] tail, owner_t own,
+                                   owner_t [Slots-1:0] owner);
+    return 32'(head) < Slots && 32'(tail) < Slots && owner[slot_index(head)] == own
+        && owner[slot_index(tail)] == own;
+  endfunction
+
+  logic [NumVcs-1:0]                  open_ok;
+  logic [NumVcs-1:0][ClosedDepth-1:0] closed_ok;
+  logic [QueueCount-1:0]              queue_ok;
+  logic [NumVcs-1:0]                  walk_ok;
+  logic                               read_ok;
+  logic [NumVcs-1:0]                  model_ok;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      owner_t own;
+      own = '{kind: OwnOpen, index: 4'(v), entry: '0};
+      open_ok[v] = !u_dut.open_valid_q[v]
+          || ends_ok(u_dut.open_head_q[v], u_dut.open_tail_q[v], own, owner_q);
+      for (int e = 0; e < ClosedDepth; e++) begin
+        own = '{kind: OwnClosed, index: 4'(v), entry: EntryW'(e)};
+        closed_ok[v][e] = !closed_live[v][e]
+            || (ends_ok(closed_head[v][e], closed_tail[v][e], own, owner_q)
+                && last_flag[slot_index(closed_tail[v][e])]);
+      end
+      own = '{kind: OwnWalk, index: 4'(v), entry: '0};
+      walk_ok[v] = !u_dut.u_walker.list_valid_q[v]
+          || ends_ok(u_dut.u_walker.list_head_q[v], u_dut.u_walker.list_tail_q[v], own, owner_q);
+      model_ok[v] = u_dut.open_valid_q[v] == model_open_q[v]
+          && closed_count[v] == model_closed_q[v]
+          && closed_wr[v] == EntryW'(closed_rd[v] + EntryW'(closed_count[v]))
+          && 32'(model_closed_q[v]) <= ClosedDepth
+          && (32'(v) < IngressVcs || (!model_open_q[v] && model_closed_q[v] == '0
+                                      && !u_dut.u_walker.list_valid_q[v]));
+    end
+    for (int q = 0; q < QueueCount; q++) begin
+      owner_t own;
+      own = '{kind: OwnQueue, index: 4'(q), entry: '0};
+      queue_ok[q] = !queue_valid[q]
+          || (ends_ok(queue_head[q], queue_tail[q], own, owner_q)
+              && last_flag[slot_index(queue_tail[q])] && q < OutVcs * NumCols);
+    end
+    read_ok = !u_dut.out_valid_q || 32'(u_dut.out_slot_q) < Slots;
+  end
+
+  // PROPERTIES
+  // The invariants above, and the double-free count of the buffer stays at zero.
+  model_p: assert property (@(posedge clk_i) !rst_ni || model_ok == '1);
+  slot_p: assert property (@(posedge clk_i) !rst_ni || slot_ok == '1);
+  order_p: assert property (@(posedge clk_i) !rst_ni || order_ok == '1);
+  open_p: assert property (@(posedge clk_i) !rst_ni || open_ok == '1);
+  closed_p: assert property (@(posedge clk_i) !rst_ni || closed_ok == '1);
+  queue_p: assert property (@(posedge clk_i) !rst_ni || queue_ok == '1);
+  walk_p: assert property (@(posedge clk_i) !rst_ni || walk_ok == '1);
+  read_p: assert property (@(posedge clk_i) !rst_ni || read_ok);
+  no_double_free_p: assert property (@(posedge clk_i) !rst_ni || u_dut.double_free == '0);
+`endif
 
 endmodule

@@ -47,19 +47,28 @@ run_task() {
     printf '%-28s %-60s %5d s %6s s cpu\n' "$name:$task" "$line" "$secs" "${cpu:-?}" > "$dir.result"
 }
 
-# Tasks run side by side, and their lines are printed in file order.
+# Tasks run side by side, and their lines are printed in file order. A task tagged manual in
+# its [tasks] line is listed as left out and not run.
 results=()
+ran=()
 begin=$(date +%s)
 for sby in "$here"/*.sby; do
   name=$(basename "$sby" .sby)
   tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$sby" | grep -v '^\[' | awk 'NF {print $1}')
+  manual=$(sed -n '/^\[tasks\]/,/^\[/p' "$sby" | grep -v '^\[' | awk 'NF > 1 {for (i = 2; i <= NF; i++) if ($i == "manual") print $1}')
   for task in $tasks; do
+    if printf '%s\n' $manual | grep -qx "$task"; then
+      printf '%-28s %-60s\n' "$name:$task" "left out (manual task, not run)" > "$out/${name}_${task}.result"
+      results+=("$out/${name}_${task}.result")
+      continue
+    fi
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
       wait -n
     done
     rm -f "$out/${name}_${task}.result" "$out/${name}_${task}.cpu"
     run_task "$sby" "$name" "$task" &
     results+=("$out/${name}_${task}.result")
+    ran+=("$out/${name}_${task}.result")
   done
 done
 wait
@@ -74,6 +83,6 @@ for result in "${results[@]}"; do
   fi
 done
 
-total=$(for result in "${results[@]}"; do cat "${result%.result}.cpu" 2>/dev/null; done | awk 'NF == 2 && $1 ~ /^[0-9.]+$/ {t += $1 + $2} END {printf "%d", t}')
+total=$(for result in "${ran[@]}"; do cat "${result%.result}.cpu" 2>/dev/null; done | awk 'NF == 2 && $1 ~ /^[0-9.]+$/ {t += $1 + $2} END {printf "%d", t}')
 echo "formal: $(( $(date +%s) - begin )) s wall, ${total:-?} s cpu, $jobs tasks at once"
 exit $status

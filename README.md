@@ -72,7 +72,7 @@ The test command is `make ci`. It runs the targets below, in this order:
 | `make test` | Builds one testbench binary per configuration, with line coverage and cover points, and runs `dv/tests.list`: the router tests at radix 4 and 16, the unit testbenches of the input buffer with the ingress checker, the route unit, and the switch with the output port, and the register header check, which reads and writes every register of `sw/okr_regs.h` at the header's address. Builds and tests share one job pool |
 | `make coverage` | Merges the line coverage and cover points of the tests that passed in the last `make test` (no second build) and reports lines, branches and cover points per unit against `doc/test_plan.rst`. It fails when a target is missed or a cover point is never hit |
 | `make elab` | Yosys reads the radix-64 tile, the radix-64 top with the tile as a black box, and the whole radix-4 router, and fails on latches, combinational loops, undriven or multiply driven nets and initial values |
-| `make formal` | Runs every SymbiYosys task of `formal/` side by side and prints one line each, with its wall and CPU seconds, then the totals. An undecided or timed-out task fails |
+| `make formal` | Runs every SymbiYosys task of `formal/` side by side and prints one line each, with its wall and CPU seconds, then the totals. An undecided or timed-out task fails. A task tagged `manual` in its `[tasks]` line is listed as left out and not run |
 | `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the committed tree and runs its one named test |
 
 Other targets, outside CI:
@@ -123,7 +123,7 @@ requirements' figures.
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
 | Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each in a clean `make ci`. M24 is also caught by `make formal` (`col_buf:drain_bound`) | `make mutants` |
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.9% of lines and 99.0% of branches for the design, every unit at 99.6% of lines and 96.6% of branches or more, 86 of 86 cover points hit, over 302 tests | `make coverage` |
-| Formal proofs, radix 4 | every task proved | 19 properties proved by k-induction and 3 cover checks reached, see below, in 829 CPU seconds (631 seconds with two tasks at a time on a machine at load 15 to 20). The longest task took 172 CPU seconds | `make formal` |
+| Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 3 cover checks reached, see below, in 845 CPU seconds and 465 seconds with eight tasks at a time on a machine at load 18 to 24. The longest task took 147 CPU seconds (`rx_credit:pool`). The manual task `inbuf:chains_wide` is left out | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
 | Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Route: setup +3 ps (slow) and hold +11 ps (fast) after global routing with no overflow, detailed routing stopped for lack of memory. Other blocks not laid out yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (552,483 and 554,131 cells, with 128 RAM macros each) | `make gls_reset` |
@@ -136,6 +136,8 @@ The formal tasks run at radix 4 with these depths and reductions:
 | --- | --- | --- |
 | `free_list:ownership` | the free list never hands out an owned slot, and free plus owned slots are constant (8 slots) | 3 |
 | `inbuf:ownership` | on the whole input buffer at 16 slots, with every input free: each bank's free list holds distinct slots that are not owned, no slot is allocated while owned, free plus owned slots are 16, the occupancy counts the owned slots, and the residue is owned and counted | 2 |
+| `inbuf:chains` | on the whole input buffer, for an ingress that writes each packet in order on its VC, releases and discards only closed packets it holds and writes only while a slot is free: every owned slot is on exactly one chain (an open packet, a closed packet, a queue or a garbage list) in next-pointer order or in the read stage, and the double-free count stays at zero (8 slots, traffic on 1 VC, releases to 1 output VC, so 2 of the 16 queues) | 2 |
+| `inbuf:chains_wide` (manual) | the same with traffic on 2 VCs and releases to all 16 queues (8 slots) | 2 |
 | `output:glue` | the output port drives its tx credit unit as the `tx_credit` tasks assume: reload in the first cycle the link is seen up, returns and starts accepted from the next, the raw credit input and the `DS_CREDITS` sizes passed straight through, at most one start per cycle, only in a session out of port reset, and never for more flits than the VC's available credits (given the reserve bound of `tx_credit:pool`) | 3 |
 | `tx_credit:pool` (3 pool sizes) | outstanding credits beyond the reserve never exceed the shared pool, every VC loaded at link-up, and the reserve left to a VC never exceeds its available credits | 4 |
 | `tx_credit:conservation` (3 pool sizes) | outstanding equals unsent plus held downstream plus still owed plus returning, and the downstream's pool and buffer with its residue never overflow, for a downstream that owes its whole buffer at each link-up and pays only beyond its residue | 4 |
@@ -163,6 +165,17 @@ drop, the load cycle, and all eight VCs idle outside a session).
 Its upstream keeps the buffer's accounting and sends on VCs 0 to 3, and its
 accounting is empty at a session start (`start_full_p`, proved there), so
 every run of the pool task is also a run of both conservation tasks.
+
+The two chain tasks of the input buffer keep, beside the design, the chain
+that owns each slot and a strict order on the slots of each chain, which the
+next pointers must follow. When chains are joined, the slots that stay come
+first, then the slots linked behind them, then a slot written in the same
+cycle. The ingress model keeps the rules of the buffer's own assertions on
+its inputs (`write_continues_a`, `write_first_on_open_a`, `closed_fits_a`,
+`rel_has_packet_a`, `disc_has_packet_a`, `disc_open_has_chain_a`,
+`rel_disc_distinct_a` and `write_has_slot_a`), and the double-free property
+is the one of `free_read_owned_a`, `free_walk_owned_a` and
+`free_distinct_a`.
 
 The radix-64 figures come from one `make accept` with two jobs on commit
 966075e, started on a clean clone, in which all 26 runs of `dv/accept.list`
@@ -226,30 +239,28 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   put a 2-core machine at an estimated 90 minutes (half the CPU time plus
   the serial lint and the longest formal task), which has not been measured.
   On 8 shared cores it took 40 to 86 minutes, depending on the other work.
-- `make formal` may still be over its share of CI, which is about 3
-  minutes on 8 cores and 900 CPU seconds. It has not run in a clean `make
-  ci` since the changes below. With two tasks at a time on a machine at
-  load 15 to 20 it took 631 seconds and 829 CPU seconds, against 1,437 CPU
-  seconds for the same tasks before the changes on the same machine (two or
-  three tasks at a time, load 15 to 18). Helper invariants, each
-  asserted in the same task, now close `sw_alloc:bound` at depth 2 (297 to
-  18 CPU seconds) and the three rx credit tasks at depth 2
-  (`rx_credit:pool` 412 to 162, `rx_credit:conservation` 242 to 172,
-  `rx_credit:residue` 141 to 58). The largest tasks are now
-  `rx_credit:conservation` (172), `rx_credit:pool` (162) and
-  `row_buf:in_order` (105), and their CPU time varied by up to 1.9 times
-  between runs at different load. Eight tasks at a time, the wall time is
-  set by `rx_credit:conservation`, which alone is close to the 3 minutes.
-  These did not help and are not used: abc pdr on `rx_credit:pool`,
-  `rx_credit:conservation` and `sw_alloc:bound` (no result after 278 to 340
-  CPU seconds), yices on the three rx credit tasks (no result after 166 to
-  386 CPU seconds), Boolector, Yices and Z3 on one VC of `rx_credit:conservation` (each
-  slower than Bitwuzla), a symbolic VC in `rx_credit:conservation` at depth 2
-  (202 CPU seconds, against about 100 for all eight VCs in the same
-  conditions), a separate count per VC of the credits inside the unit (205),
-  depth 2 for `row_buf:in_order` (100, against 92 at depth 3) and depth 2 or
-  3 for `tx_credit:conservation` (not inductive at 2, slower at 3). No
-  property was weakened or turned into a bounded check.
+- `make formal` has not been timed on an idle machine. With eight tasks at
+  a time on 8 cores that also ran two layout jobs and test builds (load 18
+  to 24), it took 465 seconds and 845 CPU seconds, against its share of
+  about 3 minutes and 900 CPU seconds. So the CPU time is within the share,
+  and the wall time is not shown to be. Each task got about a third of a
+  core, and the wall time was set by `inbuf:chains` (431 seconds for 137 CPU
+  seconds), `row_buf:in_order` and `rx_credit:pool`. The largest tasks are
+  `rx_credit:pool` (147 CPU seconds), `inbuf:chains` (137) and
+  `row_buf:in_order` (96), and CPU times have varied by up to 1.9 times
+  between runs at different load. Conservation of the rx credits is split
+  by VC into two tasks of 37 and 36 CPU seconds in that run (39 each when
+  run alone), against 164 CPU seconds for the single task of all eight VCs
+  run alone on the same tree. These did not help and are not used: abc pdr
+  on `rx_credit:pool`, `rx_credit:conservation` and `sw_alloc:bound` (no
+  result after 278 to 340 CPU seconds), yices on the rx credit tasks (no
+  result after 166 to 386 CPU seconds), Boolector, Yices and Z3 on one VC
+  of the conservation proof (each slower than Bitwuzla), a symbolic VC in
+  the conservation proof (202 CPU seconds, against about 100 for all eight
+  VCs in the same conditions), a separate count per VC of the credits
+  inside the unit (205), depth 2 for `row_buf:in_order` (100, against 92 at
+  depth 3) and depth 2 or 3 for `tx_credit:conservation` (not inductive at
+  2, slower at 3). No property was weakened or turned into a bounded check.
 - The free-slot property of the rx (a write legal by the counts finds a free
   slot) is still assumed by `rx_credit:residue`, and only the simulation
   assertions of `okr_rx_acct` and `okr_inbuf` check it. We added the
@@ -260,14 +271,23 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   twice. Neither run decided: 1,200 seconds wall and 850 CPU seconds with the
   owed-residue property proved in the same task, and 1,200 seconds and 790
   CPU seconds with that property taken from `rx_credit:residue`.
-- The input buffer's ownership is proved on the whole buffer at 16 slots.
-  That its read and walker paths never free a slot that is not owned (the
-  double-free count stays at zero) is checked only by the buffer's
-  simulation assertions. A proof needs an ingress that releases and
-  discards only packets it holds, and invariants that place every owned slot
-  on exactly one chain (an open packet, a closed packet, one of the 16
-  queues, a walker list or the read pipeline) in next-pointer order. It was
-  not attempted in this change.
+- That the input buffer never frees a slot it does not own is proved by
+  `inbuf:chains` only at 8 slots, with traffic on one VC and releases to one
+  output VC (2 of the 16 queues), and its ingress model writes only while a
+  slot is free, which is the rx free-slot property above.
+  `inbuf:chains_wide`, with traffic on two VCs and releases to all 16
+  queues, proved in 350 CPU seconds (555 seconds at load 18 to 21), which
+  does not fit the share of `make formal`, so it is tagged manual and is run
+  by hand (`sby -f inbuf.sby chains_wide` in `formal/`). At the 16 slots of
+  `inbuf:ownership`, the chain proof with one VC and 2 queues gave no result
+  in 1,190 CPU seconds (32 minutes at load 19 to 24), and a bounded check of
+  the wide task at 16 slots, run by hand, found no violation in its first 9
+  steps from reset and had not finished the tenth after 780 CPU seconds.
+  Traffic on more than two VCs is checked only by the buffer's simulation
+  assertions. Numbered positions along each chain instead of the order,
+  bounded by a count of each chain's slots or by lengths that add up to the
+  occupancy, gave no result for the task of `make formal` after 165 to 288
+  CPU seconds.
 - The tx credit proofs drive `okr_tx_credit` from a copy of the output
   port's session glue. `output:glue` proves that `okr_output` drives it the
   same way and that a start never asks for more than its VC's available

@@ -504,4 +504,18 @@ module okr_inbuf_fv
   no_double_free_p: assert property (@(posedge clk_i) !rst_ni || u_dut.double_free == '0);
 `endif
 
+`ifdef FV_TRAFFIC
+  // COVERS
+  // The ingress model reaches both frees in one cycle, a release as the last slot of its
+  // queue is read, a write that joins a discarded packet behind a garbage list, and a link
+  // behind a queue while it is read.
+  both_frees_c: cover property (@(posedge clk_i) rst_ni && u_dut.free_ok == 2'b11);
+  tail_release_c:
+  cover property (@(posedge clk_i) rst_ni && u_dut.u_sched.append_cur && u_dut.u_sched.cur_at_tail
+                  && u_dut.read_go);
+  join_discard_c:
+  cover property (@(posedge clk_i) rst_ni && u_dut.wr_joins_disc && u_dut.walk_link_valid);
+  queue_link_c: cover property (@(posedge clk_i) rst_ni && u_dut.sched_link_valid && u_dut.read_go);
+`endif
+
 endmodule

@@ -304,8 +304,9 @@ not yet written.
        free at session start. A slot's residue bit
        clears at its free, so that a residue slot allocated again in the
        session is freed as a slot of the session.
-     - ``make formal`` tasks ``rx_credit:conservation`` and
-       ``rx_credit:residue``, which free slots in the start cycle
+     - ``make formal`` tasks ``rx_credit:conservation_low``,
+       ``rx_credit:conservation_high`` and ``rx_credit:residue``, which free
+       slots in the start cycle
    * - R4-2
      - The downstream holds 20 residue slots behind one of its outputs that
        has stalled, with its own ``WDOG_TIMEOUT`` at 0 or above ours. It pays

@@ -111,6 +111,11 @@ Input buffer accounting (``okr_rx_acct_cover``):
   full;
 * ``vc_refused_c``, a VC with no slot left.
 
+Input buffer ages (``okr_inbuf_cover``): ``release_wrapped_c``, a packet
+released old only because it was held open past the stamp's wrap. The input
+buffer test ``open_long`` hits it with packets held open for 700 to 2,100
+cycles at an ``OPEN_TIMEOUT`` of 0.
+
 Output VC states (``okr_out_vc_cover``). The head of an output VC is idle,
 owned (claimed, no credits), started (credits taken, nothing issued),
 sending (a flit issued to the tx queue),

@@ -118,6 +118,8 @@ requirements' figures.
 | The same at radix 64, one of 32 global ports credited at a quarter of line rate | at least 2 times | 116 times (29.08 against 0.25 flits a cycle, dragonfly) | `make accept` (`adaptive_detour`) |
 | All 63 other inputs converging on one output at radix 64, 4,000 cycles after 1,000 of warm-up | every packet delivered, no input starved (testbench floor of half the fair share, 31 flits, and at most 4,608 cycles between packets of one input) | output busy every cycle. Least-served input 42 flits dragonfly, 31 Clos (exactly at the floor). Longest gap 881 cycles dragonfly, 2,080 Clos | `make accept` (`hotspot`) |
 | Clos up-port load at full load, worst 1,000-cycle slice against the fair share | within the testbench's 40% | 3% at radix 4, 4% at radix 16 and 64 | `make test` and `make accept` (`up_balance`) |
+| Credit round trip of this router as a downstream, zero load, from a flit at `rx_flit_i` to its credit at `rx_credit_o` | as stated in the interface notes: flit i of a packet returned in cycle max(h + 11, t + 6) + i | 11, 11 and 14 cycles per flit for 1-, 5- and 9-flit packets, every flit exactly as stated, radix 4 and 16, both builds | `make test` (`credit_round_trip`) |
+| Full load on every VC behind sinks that return credits as this router does, `WDOG_TIMEOUT` 150 | no VC drains, wait for a return at most 149 cycles | no drain, no packet lost. Worst wait 96 / 57 cycles dragonfly, 99 / 101 Clos (radix 4 / 16) | `make test` (`wdog_neighbor`) |
 | Port ready again after a link-down under full load | none set (testbench bound 8 cycles) | 3 cycles after `link_up_i` falls, no good packet lost | `make test` (`link_flap`) |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
@@ -125,7 +127,7 @@ requirements' figures.
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.9% of lines and 99.0% of branches for the design, every unit at 99.6% of lines and 96.6% of branches or more, 86 of 86 cover points hit, over 302 tests | `make coverage` |
 | Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached, see below, in 872 CPU seconds and 473 seconds with eight tasks at a time, on a machine at load 17 to 24. The longest task took 137 CPU seconds (`rx_credit:pool`). The manual task `inbuf:chains_wide` is left out | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
-| Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Route: setup +3 ps (slow) and hold +11 ps (fast) after global routing with no overflow, detailed routing stopped for lack of memory. Other blocks not laid out yet | `make pnr` |
+| Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Global CSR block (dragonfly, 7,671 cells, laid out from commit 70e71a3, whose CSR RTL is unchanged since): setup +458 / +905 ps, hold +31 / +26 ps, 0 DRC, 0 unrouted. Route: setup +3 ps (slow) and hold +11 ps (fast) after global routing with no overflow, detailed routing stopped for lack of memory. Other blocks not laid out yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (552,483 and 554,131 cells, with 128 RAM macros each) | `make gls_reset` |
 | Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist: 1,600 packets (7,817 flits) delivered in 6,529 cycles, 0 errors | `make gls_test` |
 | Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` |
@@ -224,17 +226,18 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   `link_up_timeout`: a VC with a packet waiting at link-up drains only if the
   downstream's first return comes more than `WDOG_TIMEOUT` cycles after
   link-up, a stated limit.
-- A `WDOG_TIMEOUT` close to the number of VCs (for example 8) can still put
-  a VC into drain under load on all eight VCs, because the downstream
-  returns one VC's credits a cycle in turn, so a flit can wait about 8
-  cycles for its return. The specification states that the timeout must
-  exceed the downstream's credit round trip, but gives no figure for this
-  router as a neighbor. In the Clos `link_up_timeout` run a VC entered drain
-  for one cycle in three of its eight phases and discarded nothing.
-- The hotspot fix marks a packet old once it has waited 512 cycles. A packet
-  whose tail arrives more than 1,023 cycles after its header (only with
-  `OPEN_TIMEOUT` above 1,023 or 0) still has a wrapped stamp at release and
-  can rank as young.
+- The lowest safe `WDOG_TIMEOUT` against this router as a neighbor, 150
+  cycles in the interface notes, rests on an upstream that sends each flit
+  of a VC within 8 cycles of the one before. It is not a proven bound. Our
+  own outputs can spread a 9-flit packet over up to 84 cycles, and the
+  testbench's neighbor model reads released packets in tail order while the
+  router serves its 64 queues round robin, so the router can hold a credit
+  longer than the model. `wdog_neighbor` saw a worst wait of 106 cycles
+  (radix 4, Clos, seed 4) and no drain at 146. At 21 cycles (the zero-load
+  round trip plus the return wait) VCs drained under full load in both
+  builds and good packets were discarded, as the watchdog specifies. The
+  test polls `STATUS` one port at a time, so a drain that discards nothing
+  and ends within a polling round can be missed.
 - The specification gives no upper bound for `ready_o` rising after a
   session ends. The router tests check their own bound of 8 cycles and
   measure 3.

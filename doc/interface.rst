@@ -734,6 +734,71 @@ hardware adds the SECDED check bits and XORs ``ECC_INJECT`` into the codeword.
 A read returns the 20-bit codeword ``{check[5:0], entry[13:0]}`` from port 0's
 shadow bank.
 
+Sharing an output
+-----------------
+
+When many inputs send to one output faster than it drains, the buffers in
+front of it fill and every waiting packet soon passes the saturated age of
+511 cycles, so age no longer orders them. The output is then shared by the
+round-robin stages of the path:
+
+* The link gives the output VCs with a flit ready equal turns of one flit.
+  The dragonfly build serves them round robin, and the Clos build runs
+  deficit round robin over the classes, which with the reset value of
+  ``CLOS_WEIGHTS`` is one flit per class, the two VCs of a class taking
+  turns.
+* Each output VC is claimed round robin among the source rows whose column
+  buffer has a packet start at its head, one packet per claim.
+* Within a source row, the column VC lock passes at each tail, and the row
+  buffers that tie on age take it round robin.
+
+Only the link counts flits, and every stage that chooses between inputs
+grants whole packets, so inputs share an output VC in packets. Over a window
+in which the output sends the headers of ``T`` packets, an input whose row
+holds ``n`` senders to that output receives a share of
+
+  ``P = T / (NumRows * n)`` packets.
+
+A row holds ``NumCols`` senders, or ``NumCols - 1`` when the output sits in
+it. The share holds whatever the VCs and packet lengths, as long as every
+input spreads its packets alike over the same VCs and lengths. In flits it is
+the packet share times the mean length of the input's own packets. With all
+63 other inputs at radix 64, the 1/5/9-flit mix (5 flits on average) and the
+output busy every cycle, a 20,000-cycle window gives ``T`` = 4,000 and ``P`` =
+62.5 packets for an input of a full row and 71.4 for one in the output's row.
+
+The input that takes a lock as it frees depends on where the round-robin
+pointer stands, which other grants move, so we treat an input's count over a
+window as a sum of independent draws. A measured count must lie within
+``4 * sqrt(P)`` packets of ``P`` (31.6 packets at radix 64 over 20,000
+cycles).
+
+Each (input, VC) stream also keeps moving. A packet is ready once its tail has
+arrived and the packet before it in its stream has sent its header at the
+output. It then sends its header within
+
+  ``L * 9 * NumRows * (a + n + 10) + G + 24`` cycles,
+
+where ``a`` is the number of packets of the other inputs of its row on its VC
+that are older than it and still in the router when it becomes ready, ``L`` is
+the link turn of 8 cycles (``NumVcs`` in the dragonfly build, and twice the sum
+of the unit quanta in the Clos build), ``G`` is the subswitch grant bound of
+the microarchitecture notes and 24 cycles is the zero-load latency budget.
+Ahead of the packet at its row's column VC are the older packets, one packet
+of each other sender at an age tie, the lock holder, its own previous packet
+and at most 8 packets in the column buffer. Each of these and the packet
+itself can wait behind one packet of every other row at the output VC claim,
+each of at most 9 flits, and each flit waits at most one link turn.
+
+The age of a packet is the time since its header arrived, however late its
+tail comes, so a packet never ranks younger than it is. With
+``OPEN_TIMEOUT`` at 0 or above 1,023 a tail can arrive more than 1,023
+cycles after its header. Once the tail has arrived, packets of its row whose
+headers arrived after its own take its output VC ahead of it at most ``24 +
+8 + n`` times: one per cycle of the latency budget while it moves to its row
+buffer, the 8 that the column buffer holds, the lock holder and one round of
+the other senders at an age tie.
+
 Requests that meet
 ------------------
 

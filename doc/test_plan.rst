@@ -145,6 +145,40 @@ register, an unmapped port register and a write to a read-only port register
 (``okr_csr_cover`` and ``okr_port_csr_cover``). A table access held behind a
 pending commit and the error response at the pins are covered too.
 
+Converging traffic
+------------------
+
+All other inputs send to one output, and the router tests check the share,
+the stream waits and the age rule of the interface notes (Sharing an output)
+against the figures stated there:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic
+     - What it checks
+   * - ``converge_share``
+     - 1/5/9-flit mix on random VCs, 2,000 cycles of warm-up, then a window
+       of 20,000 cycles at radix 64 and 12,000 at radix 16
+     - every input's packets over the window against its share, both ways
+   * - ``converge_vc``
+     - the same traffic for 5,000 cycles at radix 4 and 6,000 at radix 16,
+       then drained
+     - every packet's wait from ready to header out against the stream bound
+   * - ``stamp_wrap``
+     - 1-flit packets on VC 0 from every input but one, the output credited
+       at half rate, ``OPEN_TIMEOUT`` at 0. The remaining input sends a
+       9-flit packet whose tail arrives 1,500 cycles after its header, and
+       then another with 1,040 cycles
+     - the packets of its row that pass the held packet after its tail and
+       whose headers came later, against the bound
+
+``make test`` runs ``converge_share`` at radix 16 and the other two at radix 4
+and 16, in both builds. ``make accept`` runs ``converge_share`` at radix 64
+on three seeds. Every run reports each input's count and share, so a
+shortfall is seen before the check fails.
+
 Register tests
 --------------
 

@@ -47,6 +47,8 @@ package okr_bfm_pkg;
     int unsigned     settle_cycles;
     bit              want_up;
     bit              paused;  // no packet starts
+    int unsigned     hold_position [NumVcs];  // flit of the next packet held back, 0 for none
+    int unsigned     hold_cycles   [NumVcs];  // from its header to the held flit
     bit              ready_may_fall;  // the test sets port reset, which ends the session
     bit              link_up;
     longint unsigned up_cycle;
@@ -92,6 +94,8 @@ package okr_bfm_pkg;
         tail_missing[v] = null;
         position[v] = 0;
         outstanding[v] = 0;
+        hold_position[v] = 0;
+        hold_cycles[v] = 0;
       end
     endfunction
 
@@ -301,9 +305,15 @@ package okr_bfm_pkg;
       // One flit, with an optional gap
       if (num_active == 0) return;
       if (gap_percent != 0 && rng.chance(gap_percent)) return;
-      for (int i = 0; i < NumVcs; i++) begin
-        vc = (send_pointer + i) % NumVcs;
-        if (active[vc] != null) break;
+      begin
+        bit found;
+        found = 1'b0;
+        for (int i = 0; i < NumVcs && !found; i++) begin
+          vc = (send_pointer + i) % NumVcs;
+          found = active[vc] != null && !(hold_position[vc] != 0 && position[vc] == hold_position[vc] &&
+                                           cycle + 1 < active[vc].hdr_cycle + hold_cycles[vc]);
+        end
+        if (!found) return;
       end
       flit = active[vc].wire_flit(position[vc]);
       if (position[vc] == 0) active[vc].hdr_cycle = cycle + 1;
@@ -317,6 +327,8 @@ package okr_bfm_pkg;
           tail_cycle[vc]   = cycle;
         end
         active[vc].sent = 1'b1;
+        active[vc].tail_cycle = cycle + 1;
+        hold_position[vc] = 0;
         active[vc] = null;
         num_active--;
         send_pointer = (vc + 1) % NumVcs;

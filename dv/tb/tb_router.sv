@@ -1339,6 +1339,309 @@ module tb_router #(
       drain_and_check();
     endtask
 
+    // CONVERGING TRAFFIC
+    // Every other input sends to one output, with the share and bounds of the interface notes
+    // (Sharing an output). A row has one sender fewer when the output sits in it.
+    localparam int unsigned ShareSigmas = 4;
+    localparam int unsigned LinkTurnCycles = NumVcs;  // dragonfly VCs, or 2 * 4 unit Clos quanta
+    localparam int unsigned SwitchGrantBound = (16 + 2 * NumVcs - 1) * NumCols;
+
+    function int unsigned row_senders(int unsigned port, int unsigned target);
+      return (port / NumCols == target / NumCols) ? NumCols - 1 : NumCols;
+    endfunction
+
+    // Each packet of its row that may reach the output VC first costs at most one packet of
+    // every other row there, and each of their flits one turn of the link.
+    function longint unsigned stream_bound(int unsigned older, int unsigned senders);
+      return longint'(LinkTurnCycles) * MaxPktFlits * NumRows * (older + senders + VcDepth + 2) +
+          SwitchGrantBound + LatencyTarget;
+    endfunction
+
+    task converge_start();
+      build_env(1'b0);
+      reset_router();
+      configure_router();
+      bring_up();
+      for (int p = 0; p < NumPorts; p++) begin
+        rx_agents[p].gap_percent = 0;
+        rx_agents[p].max_active  = 2;
+      end
+    endtask
+
+    // Packets are counted at their header on the output over the window, after the input
+    // buffers have filled and every wait has passed the saturated age.
+    task test_converge_share();
+      int unsigned target;
+      int unsigned warmup;
+      int unsigned window;
+      longint unsigned total;
+      longint unsigned flits;
+      real lowest;
+      real highest;
+      converge_start();
+      target = rng.below(NumPorts);
+      warmup = 2000;
+      window = NumPorts >= 64 ? 20000 : (NumPorts >= 16 ? 12000 : 8000);
+      void'($value$plusargs("window=%d", window));
+      for (int n = 0; n < int'(warmup + window); n++) begin
+        if (n == int'(warmup)) sb.window_on = 1'b1;
+        for (int p = 0; p < NumPorts; p++) begin
+          if (p == target) continue;
+          while (rx_agents[p].queued() < 8) send(uniform_packet(p, target, mix_length(), 1'b0));
+        end
+        @(posedge clk);
+      end
+      sb.window_on = 1'b0;
+
+      // Each input against its share of the packets
+      total = 0;
+      flits = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        total += sb.window_in_pkts[p];
+        flits += sb.window_in_flits[p];
+      end
+      lowest = 0.0;
+      highest = 0.0;
+      for (int p = 0; p < NumPorts; p++) begin
+        real share;
+        real tolerance;
+        real ratio;
+        if (p == target) continue;
+        share = real'(total) / real'(NumRows * row_senders(p, target));
+        tolerance = ShareSigmas * $sqrt(share);
+        ratio = real'(sb.window_in_pkts[p]) / share;
+        if (lowest == 0.0 || ratio < lowest) lowest = ratio;
+        if (ratio > highest) highest = ratio;
+        metrics.push_back($sformatf(
+                          "METRIC %s converge_share input=%0d row_senders=%0d packets=%0d flits=%0d share=%0.1f tolerance=%0.1f %s",
+                          cfg.name(), p, row_senders(p, target), sb.window_in_pkts[p],
+                          sb.window_in_flits[p], share, tolerance,
+                          choose(real'(sb.window_in_pkts[p]) < share - tolerance, "SHORT",
+                                 choose(real'(sb.window_in_pkts[p]) > share + tolerance, "OVER",
+                                        "met"))));
+        if (real'(sb.window_in_pkts[p]) < share - tolerance ||
+            real'(sb.window_in_pkts[p]) > share + tolerance) begin
+          dv_error($sformatf("input %0d: %0d packets to output %0d in %0d cycles, share %0.1f +/- %0.1f",
+                             p, sb.window_in_pkts[p], target, window, share, tolerance));
+        end
+      end
+      metrics.push_back($sformatf(
+                        "METRIC %s converge_share output=%0d window=%0d packets=%0d flits_per_cycle=%0.4f least=%0.3f most=%0.3f of share",
+                        cfg.name(), target, window, total, real'(flits) / real'(window), lowest,
+                        highest));
+      drain_and_check();
+    endtask
+
+    // A packet of an (input, VC) stream is ready once its tail has arrived and the packet
+    // before it in the stream has left, and must leave within stream_bound of the packets of
+    // its row and VC that are older than it and still in the router at that time.
+    task test_converge_vc();
+      int unsigned target;
+      int unsigned run;
+      okr_packet stream[NumPorts][NumVcs][$];
+      int unsigned ready_next[NumPorts][NumVcs];
+      int unsigned out_next[NumPorts][NumVcs];
+      longint unsigned ready_at[int unsigned];
+      int unsigned older_at[int unsigned];
+      int unsigned waiting;
+      int unsigned violations;
+      int unsigned checked;
+      longint unsigned worst_wait;
+      longint unsigned worst_wait_bound;
+      real worst_ratio;
+      string worst_what;
+      converge_start();
+      target = rng.below(NumPorts);
+      run = NumPorts >= 16 ? 6000 : 5000;
+      void'($value$plusargs("window=%d", run));
+      foreach (ready_next[p, v]) begin
+        ready_next[p][v] = 0;
+        out_next[p][v] = 0;
+      end
+
+      waiting = 0;
+      for (int n = 0; n < int'(run) + 200000; n++) begin
+        if (n < int'(run)) begin
+          for (int p = 0; p < NumPorts; p++) begin
+            if (p == target) continue;
+            while (rx_agents[p].queued() < 8) begin
+              okr_packet pkt;
+              pkt = uniform_packet(p, target, mix_length(), 1'b0);
+              send(pkt);
+              stream[p][pkt.in_vc].push_back(pkt);
+            end
+          end
+        end else if (waiting == 0) break;
+        @(posedge clk);
+
+        // Readiness of each stream's next packet, with its older packets of the row
+        waiting = 0;
+        for (int p = 0; p < NumPorts; p++) begin
+          for (int v = 0; v < NumVcs; v++) begin
+            while (out_next[p][v] < stream[p][v].size() && stream[p][v][out_next[p][v]].out_cycle != 0)
+              out_next[p][v]++;
+            waiting += stream[p][v].size() - out_next[p][v];
+            while (ready_next[p][v] < stream[p][v].size()) begin
+              okr_packet pkt;
+              okr_packet previous;
+              int unsigned older;
+              pkt = stream[p][v][ready_next[p][v]];
+              previous = ready_next[p][v] == 0 ? null : stream[p][v][ready_next[p][v]-1];
+              if (pkt.tail_cycle == 0 || (previous != null && previous.out_cycle == 0)) break;
+              older = 0;
+              for (int q = (p / NumCols) * NumCols; q < (p / NumCols + 1) * NumCols; q++) begin
+                if (q == p || q == target) continue;
+                for (int k = out_next[q][v]; k < stream[q][v].size(); k++) begin
+                  if (stream[q][v][k].hdr_cycle != 0 && stream[q][v][k].hdr_cycle < pkt.hdr_cycle &&
+                      stream[q][v][k].out_cycle == 0)
+                    older++;
+                end
+              end
+              ready_at[pkt.id] = (previous != null && previous.out_cycle > pkt.tail_cycle) ?
+                  previous.out_cycle : pkt.tail_cycle;
+              older_at[pkt.id] = older;
+              ready_next[p][v]++;
+            end
+          end
+        end
+      end
+
+      // Every packet against its bound
+      violations = 0;
+      checked = 0;
+      worst_wait = 0;
+      worst_wait_bound = 0;
+      worst_ratio = 0.0;
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          foreach (stream[p][v][k]) begin
+            okr_packet pkt;
+            longint unsigned wait_cycles;
+            longint unsigned bound;
+            pkt = stream[p][v][k];
+            if (!ready_at.exists(pkt.id) || pkt.out_cycle == 0) continue;
+            wait_cycles = pkt.out_cycle - ready_at[pkt.id];
+            bound = stream_bound(older_at[pkt.id], row_senders(p, target));
+            checked++;
+            if (wait_cycles > worst_wait) begin
+              worst_wait = wait_cycles;
+              worst_wait_bound = bound;
+            end
+            if (real'(wait_cycles) / real'(bound) > worst_ratio) begin
+              worst_ratio = real'(wait_cycles) / real'(bound);
+              worst_what = $sformatf("input %0d vc %0d: %0d cycles with %0d older, bound %0d", p, v,
+                                     wait_cycles, older_at[pkt.id], bound);
+            end
+            if (wait_cycles > bound) begin
+              violations++;
+              if (violations <= 5) begin
+                dv_error($sformatf("input %0d vc %0d: packet %0d ready at %0d left at %0d, %0d older in its row, bound %0d",
+                                   p, v, pkt.id, ready_at[pkt.id], pkt.out_cycle,
+                                   older_at[pkt.id], bound));
+              end
+            end
+          end
+        end
+      end
+      if (checked == 0) dv_error("no packet of any stream was measured");
+      if (violations > 5) dv_error($sformatf("%0d packets over their bound", violations));
+      metrics.push_back($sformatf(
+                        "METRIC %s converge_vc output=%0d packets=%0d over_bound=%0d worst_wait=%0d (bound %0d) worst_of_bound=%0.3f (%s)",
+                        cfg.name(), target, checked, violations, worst_wait, worst_wait_bound,
+                        worst_ratio, worst_what));
+      drain_and_check();
+    endtask
+
+    // One input holds the last flit of a packet on VC 0 for a given time after its header,
+    // while every other input keeps the same output and VC busy with 1-flit packets, so every
+    // contender waits longer than the saturated age. Once its tail has arrived, the packet may
+    // be passed by packets of its row whose headers arrived after its own only as far as an
+    // age tie allows.
+    task test_stamp_wrap();
+      int unsigned target;
+      int unsigned held_port;
+      int unsigned senders;
+      int unsigned holds[2];
+      int unsigned failed_holds;
+      okr_packet row_pkts[$];
+      build_env(1'b0);
+      reset_router();
+      configure_router();
+      for (int p = 0; p < NumPorts; p++) apb_write(port_addr(p, OffOpenTimeout), 32'h0);
+      bring_up();
+      for (int p = 0; p < NumPorts; p++) begin
+        rx_agents[p].gap_percent = 0;
+        rx_agents[p].max_active  = 1;
+      end
+      target = rng.below(NumPorts);
+      do held_port = rng.below(NumPorts); while (held_port / NumCols == target / NumCols);
+      senders = row_senders(held_port, target);
+      tx_agents[target].policy = CreditRate;
+      tx_agents[target].rate_period = 2;
+      holds[0] = 1500;
+      holds[1] = 1040;
+      failed_holds = 0;
+
+      foreach (holds[h]) begin
+        okr_packet held;
+        int unsigned passes;
+        int unsigned young_passes;
+        int unsigned bound;
+        held = null;
+        for (int n = 0; held == null || held.out_cycle == 0; n++) begin
+          for (int p = 0; p < NumPorts; p++) begin
+            if (p == target || p == held_port) continue;
+            while (rx_agents[p].queued() < 4) begin
+              okr_packet pkt;
+              pkt = uniform_packet(p, target, 1, 1'b1);
+              send(pkt);
+              if (p / NumCols == held_port / NumCols) row_pkts.push_back(pkt);
+            end
+          end
+          if (n == 3000) begin
+            held = uniform_packet(held_port, target, MaxPktFlits, 1'b1);
+            rx_agents[held_port].hold_position[held.in_vc] = held.nflits - 1;
+            rx_agents[held_port].hold_cycles[held.in_vc] = holds[h];
+            send(held);
+          end
+          if (n > 3000 + int'(holds[h]) + 50000) begin
+            dv_error($sformatf("held packet not delivered: %s", held.describe()));
+            break;
+          end
+          @(posedge clk);
+        end
+        if (held.out_cycle == 0) break;
+
+        // Passes after the tail by packets whose headers came later
+        passes = 0;
+        young_passes = 0;
+        foreach (row_pkts[k]) begin
+          okr_packet pkt;
+          pkt = row_pkts[k];
+          if (pkt.out_cycle <= held.tail_cycle || pkt.out_cycle >= held.out_cycle) continue;
+          if (pkt.hdr_cycle <= held.hdr_cycle) continue;
+          passes++;
+          if (pkt.hdr_cycle > held.tail_cycle) young_passes++;
+        end
+        bound = LatencyTarget + VcDepth + senders;
+        metrics.push_back($sformatf(
+                          "METRIC %s stamp_wrap input=%0d output=%0d hold=%0d tail_after_header=%0d wait_after_tail=%0d passes=%0d after_tail=%0d bound=%0d %s",
+                          cfg.name(), held_port, target, holds[h], held.tail_cycle - held.hdr_cycle,
+                          held.out_cycle - held.tail_cycle, passes, young_passes, bound,
+                          choose(passes <= bound, "met", "MISSED")));
+        if (passes > bound) begin
+          failed_holds++;
+          dv_error($sformatf("input %0d, tail %0d cycles after the header: passed by %0d later packets of its row (%0d after its tail), bound %0d",
+                             held_port, held.tail_cycle - held.hdr_cycle, passes, young_passes,
+                             bound));
+        end
+        row_pkts.delete();
+      end
+
+      tx_agents[target].policy = CreditImmediate;
+      drain_and_check();
+    endtask
+
     // STUCK OUTPUT
     // The neighbor behind one output stops returning credits (StuckCredits), its link goes down
     // and stays down (StuckLinkDown, DR-5), or it stops and resumes while the output drains
@@ -3840,6 +4143,9 @@ module tb_router #(
       "link_down": tests.test_link_down();
       "commit": tests.test_commit();
       "hotspot": tests.test_hotspot();
+      "converge_share": tests.test_converge_share();
+      "converge_vc": tests.test_converge_vc();
+      "stamp_wrap": tests.test_stamp_wrap();
       "stuck_output": tests.test_stuck_output(okr_router_tests::StuckCredits);
       "stuck_link_down": tests.test_stuck_output(okr_router_tests::StuckLinkDown);
       "stuck_resume": tests.test_stuck_output(okr_router_tests::StuckResume);

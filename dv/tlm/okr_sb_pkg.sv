@@ -40,6 +40,7 @@ package okr_sb_pkg;
     longint unsigned window_last_header[MaxPorts];  // by input port
     longint unsigned window_gap_max[MaxPorts];
     int unsigned window_out_pkts[MaxPorts];
+    int unsigned window_in_pkts[MaxPorts];
 
     function new(okr_router_cfg cfg_handle);
       cfg = cfg_handle;
@@ -61,6 +62,7 @@ package okr_sb_pkg;
         window_last_header[p] = 0;
         window_gap_max[p] = 0;
         window_out_pkts[p] = 0;
+        window_in_pkts[p] = 0;
         tx_cut_count[p] = 0;
         link_downs[p] = 0;
         lost[p] = 0;
@@ -300,6 +302,7 @@ package okr_sb_pkg;
         return;
       end
       pkt.started  = 1'b1;
+      pkt.out_cycle = cycle;
       pkt.out_port = port;
       pkt.out_vc   = vc;
       if (pkt.pred.fate != FateDeliver) begin
@@ -356,6 +359,7 @@ package okr_sb_pkg;
         end
         window_last_header[pkt.in_port] = cycle;
         window_out_pkts[port]++;
+        window_in_pkts[pkt.in_port]++;
       end
 
       latency = int'(cycle - pkt.hdr_cycle);

@@ -545,6 +545,8 @@ package okr_tlm_pkg;
     okr_pred_t             pred;
     int unsigned           seq;  // order within (input port, input VC)
     longint unsigned       hdr_cycle;
+    longint unsigned       tail_cycle;  // tail seen by the router's rx
+    longint unsigned       out_cycle;  // header at the tx pins
     bit                    sent;
     bit                    may_drain;  // its only output is stuck, so the watchdog may discard it
     bit                    started;
@@ -565,6 +567,8 @@ package okr_tlm_pkg;
       done = 1'b0;
       ignore_credits = 1'b0;
       uncredited = 0;
+      tail_cycle = 0;
+      out_cycle = 0;
     endfunction
 
     function pkt_hdr_t wire_header();

@@ -160,17 +160,19 @@ against the figures stated there:
      - What it checks
    * - ``converge_share``
      - 1/5/9-flit mix on random VCs, 2,000 cycles of warm-up, then a window
-       of 20,000 cycles at radix 64 and 12,000 at radix 16
+       of 20,000 cycles at radix 64 and 36,000 at radix 16
      - every input's packets over the window against its share, both ways
    * - ``converge_vc``
      - the same traffic for 5,000 cycles at radix 4 and 6,000 at radix 16,
        then drained
      - every packet's wait from ready to header out against the stream bound
    * - ``stamp_wrap``
-     - 1-flit packets on VC 0 from every input but one, the output credited
-       at half rate, ``OPEN_TIMEOUT`` at 0. The remaining input sends a
-       9-flit packet whose tail arrives 1,500 cycles after its header, and
-       then another with 1,040 cycles
+     - 1-flit packets on VC 0 from the other inputs of one row and from one
+       input of another row, ``OPEN_TIMEOUT`` at 0. These few senders keep
+       their packets waiting a few hundred cycles, longer than a wrapped
+       stamp's age and shorter than the hold. The remaining input of the row
+       sends a 9-flit packet whose tail arrives 1,500 cycles after its
+       header, and then another with 1,040 cycles
      - the packets of its row that pass the held packet after its tail and
        whose headers came later, against the bound
 

@@ -1381,7 +1381,7 @@ module tb_router #(
       converge_start();
       target = rng.below(NumPorts);
       warmup = 2000;
-      window = NumPorts >= 64 ? 20000 : (NumPorts >= 16 ? 12000 : 8000);
+      window = NumPorts >= 64 ? 20000 : (NumPorts >= 16 ? 36000 : 8000);
       void'($value$plusargs("window=%d", window));
       for (int n = 0; n < int'(warmup + window); n++) begin
         if (n == int'(warmup)) sb.window_on = 1'b1;
@@ -1535,9 +1535,30 @@ module tb_router #(
             if (wait_cycles > bound) begin
               violations++;
               if (violations <= 5) begin
-                dv_error($sformatf("input %0d vc %0d: packet %0d ready at %0d left at %0d, %0d older in its row, bound %0d",
+                int unsigned row_ahead;
+                int unsigned row_later;
+                int unsigned others_ahead;
+
+                // What took its VC at the output while it waited
+                row_ahead = 0;
+                row_later = 0;
+                others_ahead = 0;
+                for (int q = 0; q < NumPorts; q++) begin
+                  foreach (stream[q][v][j]) begin
+                    okr_packet other;
+                    other = stream[q][v][j];
+                    if (q == p || other.out_cycle <= ready_at[pkt.id] || other.out_cycle >= pkt.out_cycle)
+                      continue;
+                    if (q / NumCols != p / NumCols) others_ahead++;
+                    else begin
+                      row_ahead++;
+                      if (other.hdr_cycle > pkt.hdr_cycle) row_later++;
+                    end
+                  end
+                end
+                dv_error($sformatf("input %0d vc %0d: packet %0d ready at %0d left at %0d, %0d older in its row, bound %0d. Meanwhile its VC took %0d packets of its row (%0d with later headers) and %0d of other rows",
                                    p, v, pkt.id, ready_at[pkt.id], pkt.out_cycle,
-                                   older_at[pkt.id], bound));
+                                   older_at[pkt.id], bound, row_ahead, row_later, others_ahead));
               end
             end
           end
@@ -1552,17 +1573,18 @@ module tb_router #(
       drain_and_check();
     endtask
 
-    // One input holds the last flit of a packet on VC 0 for a given time after its header,
-    // while every other input keeps the same output and VC busy with 1-flit packets, so every
-    // contender waits longer than the saturated age. Once its tail has arrived, the packet may
-    // be passed by packets of its row whose headers arrived after its own only as far as an
-    // age tie allows.
+    // One input holds the last flit of a packet on VC 0 for a given time after its header, while
+    // the other inputs of its row and one input of another row keep the same output and VC
+    // busy with 1-flit packets. Only these few contend, so that their packets wait a few hundred
+    // cycles: long enough to outrank a wrapped stamp, and short enough that their headers
+    // arrive after the held header. Once its tail has arrived, the held packet may be passed
+    // by packets of its row whose headers came later only as far as the interface notes allow.
     task test_stamp_wrap();
       int unsigned target;
       int unsigned held_port;
+      int unsigned outsider;
       int unsigned senders;
       int unsigned holds[2];
-      int unsigned failed_holds;
       okr_packet row_pkts[$];
       build_env(1'b0);
       reset_router();
@@ -1575,22 +1597,24 @@ module tb_router #(
       end
       target = rng.below(NumPorts);
       do held_port = rng.below(NumPorts); while (held_port / NumCols == target / NumCols);
+      do outsider = rng.below(NumPorts);
+      while (outsider / NumCols == held_port / NumCols || outsider == target);
       senders = row_senders(held_port, target);
-      tx_agents[target].policy = CreditRate;
-      tx_agents[target].rate_period = 2;
       holds[0] = 1500;
       holds[1] = 1040;
-      failed_holds = 0;
 
       foreach (holds[h]) begin
         okr_packet held;
         int unsigned passes;
         int unsigned young_passes;
         int unsigned bound;
+        int unsigned row_left;
+        longint unsigned row_wait;
         held = null;
         for (int n = 0; held == null || held.out_cycle == 0; n++) begin
           for (int p = 0; p < NumPorts; p++) begin
             if (p == target || p == held_port) continue;
+            if (p / NumCols != held_port / NumCols && p != outsider) continue;
             while (rx_agents[p].queued() < 4) begin
               okr_packet pkt;
               pkt = uniform_packet(p, target, 1, 1'b1);
@@ -1615,22 +1639,26 @@ module tb_router #(
         // Passes after the tail by packets whose headers came later
         passes = 0;
         young_passes = 0;
+        row_left = 0;
+        row_wait = 0;
         foreach (row_pkts[k]) begin
           okr_packet pkt;
           pkt = row_pkts[k];
           if (pkt.out_cycle <= held.tail_cycle || pkt.out_cycle >= held.out_cycle) continue;
+          row_left++;
+          row_wait += pkt.out_cycle - pkt.hdr_cycle;
           if (pkt.hdr_cycle <= held.hdr_cycle) continue;
           passes++;
           if (pkt.hdr_cycle > held.tail_cycle) young_passes++;
         end
         bound = LatencyTarget + VcDepth + senders;
         metrics.push_back($sformatf(
-                          "METRIC %s stamp_wrap input=%0d output=%0d hold=%0d tail_after_header=%0d wait_after_tail=%0d passes=%0d after_tail=%0d bound=%0d %s",
+                          "METRIC %s stamp_wrap input=%0d output=%0d hold=%0d tail_after_header=%0d wait_after_tail=%0d row_wait=%0d passes=%0d after_tail=%0d bound=%0d %s",
                           cfg.name(), held_port, target, holds[h], held.tail_cycle - held.hdr_cycle,
-                          held.out_cycle - held.tail_cycle, passes, young_passes, bound,
+                          held.out_cycle - held.tail_cycle, row_left == 0 ? 0 : row_wait / row_left,
+                          passes, young_passes, bound,
                           choose(passes <= bound, "met", "MISSED")));
         if (passes > bound) begin
-          failed_holds++;
           dv_error($sformatf("input %0d, tail %0d cycles after the header: passed by %0d later packets of its row (%0d after its tail), bound %0d",
                              held_port, held.tail_cycle - held.hdr_cycle, passes, young_passes,
                              bound));
@@ -1638,7 +1666,6 @@ module tb_router #(
         row_pkts.delete();
       end
 
-      tx_agents[target].policy = CreditImmediate;
       drain_and_check();
     endtask
 

@@ -412,4 +412,17 @@ not yet written.
      - low
      - Each input VC marks its open packet old once the top two stamp bits
        are three behind the current time, and the packet is released old.
-     - Input buffer test ``open_long`` (held open 700 to 2,100 cycles)
+     - Input buffer test ``open_long`` (held open 700 to 2,100 cycles),
+       router test ``stamp_wrap`` (radix 4 and 16, both builds), in which a
+       tail 1,040 cycles after its header was passed by 196 later packets of
+       its row before the fix
+   * - R5-3
+     - All other inputs converge on one output. A header waits for the
+       column VC lock that a row buffer of another input holds. It is not
+       eligible meanwhile, so it never turns urgent, and at each handover its
+       own row buffer may pick another VC in the one cycle the lock is free.
+       In clos4x4 it waited 4,352 cycles while 26 later packets of its row
+       took the lock.
+     - medium
+     - Not fixed yet. The lock wait needs a bound of its own.
+     - Router test ``converge_vc`` (clos4x4 seed 1, ``xfail``)

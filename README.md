@@ -117,6 +117,8 @@ requirements' figures.
 | Route around congestion, traffic for the slow group with adaptivity on against off | at least 2 times | 4.97 times at radix 4, 28.0 times at radix 16 (dragonfly) | `make test` (`adaptive_detour`) |
 | The same at radix 64, one of 32 global ports credited at a quarter of line rate | at least 2 times | 116 times (29.08 against 0.25 flits a cycle, dragonfly) | `make accept` (`adaptive_detour`) |
 | All 63 other inputs converging on one output at radix 64, 4,000 cycles after 1,000 of warm-up | every packet delivered, no input starved (testbench floor of half the fair share, 31 flits, and at most 4,608 cycles between packets of one input) | output busy every cycle. Least-served input 42 flits dragonfly, 31 Clos (exactly at the floor). Longest gap 881 cycles dragonfly, 2,080 Clos | `make accept` (`hotspot`) |
+| All 63 other inputs converging on one output at radix 64, 20,000 cycles, packets per input against the stated share P = T / (NumRows * n) | every input within 4 * sqrt(P) of P (about 62.5 +- 31.6 packets) | seeds 1 to 3 passed in both builds, output busy every cycle. Least and most of the share: dragonfly 0.876 and 1.131, Clos 0.734 and 1.211 | `make accept` (`converge_share`) |
+| The same at radix 16, 36,000 cycles | as above | seeds 1 to 5 passed in both builds, every input between 0.911 and 1.128 of its share | `make test` (`converge_share`) |
 | Clos up-port load at full load, worst 1,000-cycle slice against the fair share | within the testbench's 40% | 3% at radix 4, 4% at radix 16 and 64 | `make test` and `make accept` (`up_balance`) |
 | Credit round trip of this router as a downstream, zero load, from a flit at `rx_flit_i` to its credit at `rx_credit_o` | as stated in the interface notes: flit i of a packet returned in cycle max(h + 11, t + 6) + i | 11, 11 and 14 cycles per flit for 1-, 5- and 9-flit packets, every flit exactly as stated, radix 4 and 16, both builds | `make test` (`credit_round_trip`) |
 | Full load on every VC behind sinks that return credits as this router does, `WDOG_TIMEOUT` 150 | no VC drains, wait for a return at most 149 cycles | no drain, no packet lost. Worst wait 96 / 57 cycles dragonfly, 99 / 101 Clos (radix 4 / 16) | `make test` (`wdog_neighbor`) |
@@ -207,10 +209,19 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   class reached about 1 packet in 780 (166 of about 128,000 in the
   dragonfly run, which passed), not 1 in 500. The bad-neighbor row comes
   from commit 9981e1c, which injects every class at its drawn rate.
-- At radix 64 the Clos `hotspot` passes with no margin on one input, which
-  got 31 flits in the window, exactly the testbench's floor of half the fair
-  share (the dragonfly's least-served input got 42). Only seed 1 has run, so
-  another seed may fall below the floor.
+- A packet that waits for a column VC lock held by another row buffer has no
+  bound: it is not eligible while it waits, so it never turns urgent, and at
+  each handover it has one cycle in which its own row buffer may pick another
+  VC. The router test `converge_vc` (clos4x4 seed 1, marked `xfail`) saw
+  input 13 on VC 5 wait 4,352 cycles against the stated stream bound of
+  4,180 while 26 packets of its row with later headers took that VC. The
+  interface notes (Sharing an output) state that the lock passes round robin
+  among row buffers that tie on age, which the RTL does not guarantee.
+- The Clos `hotspot` at radix 64 (4,000 cycles) gave its least-served input
+  exactly the testbench's floor of half the fair share, because each input
+  sends only about 12 packets in that window. The share over 20,000 cycles is
+  now stated in the interface notes and checked by `converge_share`, whose
+  six radix-64 runs passed (see the results). `hotspot` keeps its floor.
 - The radix-64 runs predate the change of the output watchdog that runs its
   timer in a session only for flits in flight and for starts that do not
   fit, except `stuck_output`, which `make accept` ran again on commit

@@ -146,6 +146,11 @@ example 1-flit packets back to back. The checker decides the packets of one
 VC in arrival order and tells the input buffer to release or discard the
 oldest closed packet of that VC.
 
+The oldest packet of each VC is kept in flops beside the packet store and
+takes the same writes, and each VC's release request is registered from the
+next cycle's state. The release arbiter and the descriptor mux therefore start
+at flops, which keeps the path to ``rel_o`` short.
+
 Input buffer
 ------------
 

@@ -60,8 +60,16 @@ module okr_rx_order
   logic [NumVcs-1:0] pend_q;  // open discard not yet issued
   cause_e [NumVcs-1:0] pend_cause_q;
   logic [NumVcs-1:0][DestLowW-1:0] pend_dest_q;
+  pkt_entry_t [NumVcs-1:0] head_entry_q;  // copy of the entry at head_q
+  pkt_entry_t [NumVcs-1:0] head_entry_d;
+  logic [NumVcs-1:0] rel_req_q;
+  logic [NumVcs-1:0] rel_req_d;
+  logic [NumVcs-1:0] disc_mask_q;  // u_disc_arb's priority mask
+  logic [NumVcs-1:0] disc_mask_d;
 
-  pkt_entry_t [NumVcs-1:0] head_entry;
+  pkt_entry_t new_entry;
+  logic [NumVcs-1:0][CountW-1:0] count_d;
+  logic [NumVcs-1:0] pend_d;
   logic [NumVcs-1:0][PtrW-1:0] open_idx;
   logic [NumVcs-1:0] head_rel;
   logic [NumVcs-1:0] head_disc;
@@ -76,14 +84,13 @@ module okr_rx_order
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       open_idx[v] = tail_q[v] - PtrW'(1);
-      head_entry[v] = entry_q[v][head_q[v]];
       open_dest_o[v] = entry_q[v][open_idx[v]].dest;
       full_o[v] = (count_q[v] == CountW'(Depth));
-      head_rel[v] = (count_q[v] != '0) && head_entry[v].closed && !head_entry[v].gone &&
-                    head_entry[v].routed && head_entry[v].ok;
-      head_disc[v] = (count_q[v] != '0) && head_entry[v].closed && !head_entry[v].gone &&
-                     head_entry[v].routed && !head_entry[v].ok;
-      head_skip[v] = (count_q[v] != '0) && head_entry[v].gone && head_entry[v].routed;
+      head_rel[v] = (count_q[v] != '0) && head_entry_q[v].closed && !head_entry_q[v].gone &&
+                    head_entry_q[v].routed && head_entry_q[v].ok;
+      head_disc[v] = (count_q[v] != '0) && head_entry_q[v].closed && !head_entry_q[v].gone &&
+                     head_entry_q[v].routed && !head_entry_q[v].ok;
+      head_skip[v] = (count_q[v] != '0) && head_entry_q[v].gone && head_entry_q[v].routed;
       push[v] = acc_i && acc_first_i && (acc_vc_i == VcW'(v));
       append[v] = acc_i && !acc_first_i && (acc_vc_i == VcW'(v));
       route_hit[v] = route_rsp_i.valid && (route_rsp_i.in_vc == VcW'(v));
@@ -157,8 +164,8 @@ module okr_rx_order
         disc_rec_o.cause  = pend_cause_q[v];
         disc_rec_o.detail = {VcW'(v), pend_dest_q[v]};
       end else if (disc_onehot[v]) begin
-        disc_rec_o.cause  = head_entry[v].cause;
-        disc_rec_o.detail = {VcW'(v), head_entry[v].dest};
+        disc_rec_o.cause  = head_entry_q[v].cause;
+        disc_rec_o.detail = {VcW'(v), head_entry_q[v].dest};
       end
     end
     disc_rec_o.valid = (disc_rec_o.cause != CauseNone);
@@ -167,13 +174,14 @@ module okr_rx_order
   // RELEASE ARBITRATION
   // The forced discard depends on the rx flit and arrives late, so it does not steer the
   // arbiter. A release that meets a forced discard on its own VC is held for one cycle.
+  // The request comes from a register, so the release path starts at flops.
   logic [NumVcs-1:0] rel_req;
   logic [NumVcs-1:0] rel_grant;
   logic rel_any;
   logic rel_held;
   logic rel_valid;
 
-  assign rel_req   = head_rel & ~(disc_rr_grant & pend_q);
+  assign rel_req   = rel_req_q;
   assign rel_held  = |(rel_grant & forced_onehot);
   assign rel_valid = rel_any && !rel_held;
 
@@ -194,11 +202,11 @@ module okr_rx_order
     for (int v = 0; v < NumVcs; v++) begin
       if (rel_grant[v]) begin
         rel_o.vc = VcW'(v);
-        rel_o.desc.out_row = head_entry[v].out_row;
-        rel_o.desc.out_col = head_entry[v].out_col;
-        rel_o.desc.out_vc = head_entry[v].out_vc;
-        rel_o.desc.len = head_entry[v].len;
-        rel_o.desc.arrival = head_entry[v].arrival;
+        rel_o.desc.out_row = head_entry_q[v].out_row;
+        rel_o.desc.out_col = head_entry_q[v].out_col;
+        rel_o.desc.out_vc = head_entry_q[v].out_vc;
+        rel_o.desc.len = head_entry_q[v].len;
+        rel_o.desc.arrival = head_entry_q[v].arrival;
       end
     end
 
@@ -210,22 +218,24 @@ module okr_rx_order
 
   // ENTRY STORAGE
   // Entries are written whole at the header, so the storage needs no reset.
+  assign new_entry = '{
+          closed: acc_last_i,
+          gone: 1'b0,
+          routed: 1'b0,
+          ok: 1'b0,
+          cause: CauseNone,
+          out_row: '0,
+          out_col: '0,
+          out_vc: '0,
+          len: LenW'(1),
+          arrival: acc_arrival_i,
+          dest: acc_dest_i
+      };
+
   always_ff @(posedge clk_i) begin
     for (int v = 0; v < NumVcs; v++) begin
       if (push[v]) begin
-        entry_q[v][tail_q[v]] <= '{
-            closed: acc_last_i,
-            gone: 1'b0,
-            routed: 1'b0,
-            ok: 1'b0,
-            cause: CauseNone,
-            out_row: '0,
-            out_col: '0,
-            out_vc: '0,
-            len: LenW'(1),
-            arrival: acc_arrival_i,
-            dest: acc_dest_i
-        };
+        entry_q[v][tail_q[v]] <= new_entry;
       end
       if (append[v]) begin
         entry_q[v][open_idx[v]].len <= entry_q[v][open_idx[v]].len + LenW'(1);
@@ -267,18 +277,100 @@ module okr_rx_order
         if (route_hit[v]) begin
           route_ptr_q[v] <= route_ptr_q[v] + PtrW'(1);
         end
-        count_q[v] <= count_q[v] + CountW'(push[v]) - CountW'(pop[v]);
         await_q[v] <= await_q[v] + CountW'(push[v]) - CountW'(route_hit[v]);
-
-        if (disc_open_onehot[v]) begin
-          pend_q[v] <= 1'b0;
-        end
         if (kill_i[v] && !forced_onehot[v]) begin
-          pend_q[v] <= 1'b1;
           pend_cause_q[v] <= kill_cause_i[v];
-          pend_dest_q[v] <= open_dest_o[v];
+          pend_dest_q[v]  <= open_dest_o[v];
         end
       end
+      count_q <= count_d;
+      pend_q  <= pend_d;
+    end
+  end
+
+  // NEXT HEAD ENTRY
+  // The head entry is kept in flops with this cycle's writes applied, in the storage's
+  // order, so that the release and discard decisions never read the storage.
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      logic [PtrW-1:0] second;
+      logic [PtrW-1:0] next_head;
+      second = head_q[v] + PtrW'(1);
+      next_head = pop[v] ? second : head_q[v];
+      count_d[v] = count_q[v] + CountW'(push[v]) - CountW'(pop[v]);
+
+      head_entry_d[v] = pop[v] ? entry_q[v][second] : head_entry_q[v];
+      if (push[v] && tail_q[v] == next_head) begin
+        head_entry_d[v] = new_entry;
+      end
+      if (append[v] && open_idx[v] == next_head) begin
+        head_entry_d[v].len = head_entry_d[v].len + LenW'(1);
+        head_entry_d[v].closed = acc_last_i;
+      end
+      if (kill_i[v] && open_idx[v] == next_head) begin
+        head_entry_d[v].gone = 1'b1;
+      end
+      if (route_hit[v] && route_ptr_q[v] == next_head) begin
+        head_entry_d[v].routed = 1'b1;
+        head_entry_d[v].ok = route_rsp_i.ok;
+        head_entry_d[v].cause = route_rsp_i.ok ? CauseNone : route_cause;
+        head_entry_d[v].out_row = route_rsp_i.out_row;
+        head_entry_d[v].out_col = route_rsp_i.out_col;
+        head_entry_d[v].out_vc = route_rsp_i.out_vc;
+      end
+
+      pend_d[v] = pend_q[v];
+      if (disc_open_onehot[v]) begin
+        pend_d[v] = 1'b0;
+      end
+      if (kill_i[v] && !forced_onehot[v]) begin
+        pend_d[v] = 1'b1;
+      end
+    end
+  end
+
+  // NEXT RELEASE REQUEST
+  // A VC whose open discard wins the discard arbiter cannot release in that cycle. The
+  // arbiter's mask is tracked here to find next cycle's winner one cycle early.
+  logic [NumVcs-1:0] head_rel_d;
+  logic [NumVcs-1:0] disc_req_d;
+  logic [NumVcs-1:0] disc_grant_d;
+  logic [NumVcs-1:0] disc_masked_d;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      head_rel_d[v] = (count_d[v] != '0) && head_entry_d[v].closed && !head_entry_d[v].gone &&
+                      head_entry_d[v].routed && head_entry_d[v].ok;
+      disc_req_d[v] = pend_d[v] || ((count_d[v] != '0) && head_entry_d[v].closed &&
+                      !head_entry_d[v].gone && head_entry_d[v].routed && !head_entry_d[v].ok);
+    end
+
+    disc_mask_d = disc_mask_q;
+    if (!forced && disc_rr_valid) begin
+      disc_mask_d = ~((disc_rr_grant << 1) - NumVcs'(1));
+    end
+
+    disc_masked_d = disc_req_d & disc_mask_d;
+    disc_grant_d  = '0;
+    for (int v = NumVcs - 1; v >= 0; v--) begin
+      if ((disc_masked_d != '0) ? disc_masked_d[v] : disc_req_d[v]) begin
+        disc_grant_d    = '0;
+        disc_grant_d[v] = 1'b1;
+      end
+    end
+
+    rel_req_d = head_rel_d & ~(disc_grant_d & pend_d);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_entry_q <= '0;
+      rel_req_q    <= '0;
+      disc_mask_q  <= '1;
+    end else begin
+      head_entry_q <= head_entry_d;
+      rel_req_q    <= rel_req_d;
+      disc_mask_q  <= disc_mask_d;
     end
   end
 
@@ -306,7 +398,7 @@ module okr_rx_order
     `OKR_ASSERT(route_has_entry_a, route_hit[v] |-> await_q[v] != '0)
     `OKR_ASSERT(no_release_before_route_a, pop[v] |-> responded_q[v] != decided_q[v])
     `OKR_ASSERT(release_after_last_a,
-                rel_grant[v] && rel_o.valid |-> head_entry[v].closed && !head_entry[v].gone)
+                rel_grant[v] && rel_o.valid |-> head_entry_q[v].closed && !head_entry_q[v].gone)
     `OKR_ASSERT(no_kill_over_pending_a, kill_i[v] |-> !pend_q[v])
     `OKR_ASSERT(truncate_kills_a,
                 truncate_i && force_vc_i == VcW'(v) |-> force_i && kill_i[v] &&
@@ -315,7 +407,10 @@ module okr_rx_order
     `OKR_ASSERT(append_open_only_a,
                 append[v] |-> count_q[v] != '0 && !entry_q[v][open_idx[v]].closed &&
                               !entry_q[v][open_idx[v]].gone)
+    `OKR_ASSERT(head_copy_a, count_q[v] != '0 |-> head_entry_q[v] == entry_q[v][head_q[v]])
   end
+  `OKR_ASSERT(rel_req_a, rel_req_q == (head_rel & ~(disc_rr_grant & pend_q)))
+  `OKR_ASSERT(disc_mask_a, disc_mask_q == u_disc_arb.mask_q)
   `OKR_ASSERT(rel_onehot_a, $onehot0(rel_grant))
   `OKR_ASSERT(rel_in_req_a, rel_o.valid |-> (rel_grant & rel_req) != '0)
   `OKR_ASSERT(disc_onehot_a, $onehot0(disc_onehot))

@@ -375,12 +375,17 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   allocator with these settings stopped in the first pass of its detailed
   routing, at 90% with 1,809 violations, when the job that ran it ended, so
   whether they remove the routing violations is not known yet.
-- The same hand run for `OKR_BLOCK=ingress` gives +70 ps at `rel_o.valid`
-  and a worst of +11 ps at `disc_o.open` (from `cfg_i`) at the floorplan,
-  where an earlier unit synthesis had shown -62 ps at `rel_o.valid`. The
-  input buffer's own synthesis needs at most about 890 ps of its 1,250 ps
-  at `rel_i` and `disc_i`, so the budget can move toward the ingress if its
-  layout misses.
+- The ingress block's first `make pnr` run (commit 70e71a3, 29,105 cells
+  after global routing) missed setup by 216 ps at the slow corner on all 33
+  bits of `rel_o` (hold +35 ps, no routing overflow). The path ran from the
+  release queue's head pointer through a read of the head entry, the release
+  arbiter and the descriptor mux, about 25 levels. It was stopped in detailed
+  routing to leave the memory to the route block. The release path now starts
+  at flops (a copy of each VC's head entry and a registered release request),
+  which the flow's floorplan timing puts at 801 ps against 1,180 ps before,
+  with the ports unchanged cycle for cycle. The `cfg_i` paths to `rel_o.valid`
+  and `disc_o` are the latest left (+150 ps and +41 ps at the floorplan). The
+  second run has no figure yet.
 - `make gls_reset` passed in both builds on the netlists of commit 966075e,
   before the output watchdog's timer was limited to flits in flight, so the
   output port's RTL has changed since. Each netlist took 30 to 51 minutes

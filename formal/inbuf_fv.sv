@@ -210,13 +210,16 @@ module okr_inbuf_fv
   logic [NumVcs-1:0][     EntryW-1:0]            closed_wr;
   logic [NumVcs-1:0][ClosedCountW-1:0]           closed_count;
 
+  // A closed entry is the chain's head, tail and length, then the open-age mark
+  localparam int unsigned MarkW = 1;
+
   for (genvar v = 0; v < NumVcs; v++) begin : gen_closed
     assign closed_rd[v] = u_dut.gen_closed[v].u_closed.rd_ptr_q;
     assign closed_wr[v] = u_dut.gen_closed[v].u_closed.wr_ptr_q;
     assign closed_count[v] = u_dut.gen_closed[v].u_closed.count_q;
     for (genvar e = 0; e < ClosedDepth; e++) begin : gen_entry
-      assign closed_head[v][e] = u_dut.gen_closed[v].u_closed.data_q[e][LenW+SlotW+:SlotW];
-      assign closed_tail[v][e] = u_dut.gen_closed[v].u_closed.data_q[e][LenW+:SlotW];
+      assign closed_head[v][e] = u_dut.gen_closed[v].u_closed.data_q[e][MarkW+LenW+SlotW+:SlotW];
+      assign closed_tail[v][e] = u_dut.gen_closed[v].u_closed.data_q[e][MarkW+LenW+:SlotW];
       assign closed_live[v][e] = 32'(EntryW'(EntryW'(e) - closed_rd[v])) < 32'(closed_count[v]);
     end
   end

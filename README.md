@@ -89,11 +89,11 @@ Other targets, outside CI:
 of the selected tests for a seed sweep. Tools: Verilator 5, slang, Yosys
 with `read_slang`, SymbiYosys with Bitwuzla, ccache, Python 3, and for
 `make synth` and `make pnr` the OpenROAD flow with ASAP7. `.ci/run` installs
-what is missing and runs `make ci`. A clean clone of commit 0272e34 (before
-the last testbench and formal model changes) took 86 minutes and 161 CPU
-minutes with `JOBS=5`, on 8 cores that also ran a seed sweep, a gate-level
-build and formal runs (load 15 to 19). The formal tasks took 315 seconds and
-806 CPU seconds, and the build folder ended at 781 MB. The radix-16
+what is missing and runs `make ci`. A clean clone of commit 0c04d7d with an
+empty `HOME` took 35 minutes and 162 CPU minutes with `JOBS=6`, on 8 cores
+that also held two paused layouts and ran helper builds (load 6 to 16): 348
+tests with no unexpected failure, coverage targets met, formal 219 seconds
+and 820 CPU seconds, and all 30 mutants killed. The radix-16
 testbenches link one tile library per build variant instead of a flat
 router with the tile's code emitted once per tile.
 
@@ -127,7 +127,7 @@ requirements' figures.
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
 | Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each in a clean `make ci`. M24 is also caught by `make formal` (`col_buf:drain_bound`) | `make mutants` |
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.9% of lines and 99.0% of branches for the design, every unit at 99.6% of lines and 96.6% of branches or more, 86 of 86 cover points hit, over 302 tests | `make coverage` |
-| Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached, see below, in 872 CPU seconds and 473 seconds with eight tasks at a time, on a machine at load 17 to 24. The longest task took 137 CPU seconds (`rx_credit:pool`). The manual task `inbuf:chains_wide` is left out | `make formal` |
+| Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached, see below, in 820 CPU seconds and 219 seconds with six tasks at a time in the `make ci` check of commit 0c04d7d, on 8 cores that also ran a paused layout (load 6 to 10). The longest task took 141 CPU seconds (`rx_credit:pool`). The manual task `inbuf:chains_wide` is left out | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
 | Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Global CSR block (dragonfly, 7,671 cells, laid out from commit 70e71a3, whose CSR RTL is unchanged since): setup +458 / +905 ps, hold +31 / +26 ps, 0 DRC, 0 unrouted. Route: setup +3 ps (slow) and hold +11 ps (fast) after global routing with no overflow, detailed routing stopped for lack of memory. Other blocks not laid out yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (552,483 and 554,131 cells, with 128 RAM macros each) | `make gls_reset` |
@@ -252,36 +252,29 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
 - The specification gives no upper bound for `ready_o` rising after a
   session ends. The router tests check their own bound of 8 cycles and
   measure 3.
-- `make ci` has not been timed on an idle machine here. Its 161 CPU minutes
+- `make ci` has not been timed on an idle machine here. Its 162 CPU minutes
   put a 2-core machine at an estimated 90 minutes (half the CPU time plus
   the serial lint and the longest formal task), which has not been measured.
-  On 8 shared cores it took 40 to 86 minutes, depending on the other work.
-- `make formal` has not been timed on an idle machine. We ran it with eight
-  tasks at a time on 8 cores that also ran two layout jobs and test builds.
-  On the committed tasks it took 473 seconds and 872 CPU seconds (load 17 to
-  24), against its share of about 3 minutes and 900 CPU seconds, so the CPU
-  time is within the share with little margin, and the wall time is not
-  shown to be. Two earlier runs without `inbuf:traffic` (34 CPU seconds)
-  took 465 seconds and 845 CPU seconds, and 563 seconds and 738 CPU seconds
-  (load 18 to 25). Each task got about a quarter to a third of a core, and
-  the wall time was set by `inbuf:chains` (442 seconds for 133 CPU seconds),
-  `row_buf:in_order`, `col_buf:in_order` and `rx_credit:pool`. The largest
-  tasks are `rx_credit:pool` (134 to 147 CPU seconds), `inbuf:chains` (113
-  to 137) and `row_buf:in_order` (86 to 101), and CPU times have varied by
-  up to 1.9 times between runs at different load. Conservation of the rx
-  credits is split by VC into two tasks of 32 to 42 CPU seconds each in
-  those runs (39 each when run alone), against 164 CPU seconds for the
-  single task of all eight VCs run alone on the same tree. These did not
-  help and are not used: abc pdr on `rx_credit:pool`, the single
-  conservation task and `sw_alloc:bound` (no result after 278 to 340 CPU
-  seconds), yices on the rx credit tasks (no result after 166 to 386 CPU
-  seconds), Boolector, Yices and Z3 on one VC of the single conservation
-  task (each slower than Bitwuzla), a symbolic VC in that task (202 CPU
-  seconds, against about 100 for all eight VCs in the same conditions), a
-  separate count per VC of the credits inside the unit (205), depth 2 for
-  `row_buf:in_order` (100, against 92 at depth 3) and depth 2 or 3 for
-  `tx_credit:conservation` (not inductive at 2, slower at 3). No property
-  was weakened or turned into a bounded check.
+  On 8 shared cores it took 35 to 86 minutes, depending on the other work.
+  The switch and output testbench's compile takes 5 to 6 GB per build, so
+  two of them beside a layout in detailed routing can run a 24 GB machine
+  out of memory.
+- `make formal` has not been timed on an idle machine. In the `make ci`
+  check of commit 0c04d7d it took 219 seconds and 820 CPU seconds with six
+  tasks at a time (load 6 to 10), against its share of about 3 minutes and
+  900 CPU seconds. The largest tasks are `rx_credit:pool` (141 CPU seconds),
+  `inbuf:chains` (123) and `row_buf:in_order` (98), and CPU times have varied
+  by up to 1.9 times between runs at different load. Conservation of the rx
+  credits is split by VC into two tasks of 34 CPU seconds each, against 164
+  CPU seconds for the single task of all eight VCs. These did not help and
+  are not used: abc pdr on `rx_credit:pool`, the single conservation task and
+  `sw_alloc:bound` (no result after 278 to 340 CPU seconds), yices on the rx
+  credit tasks (no result after 166 to 386 CPU seconds), Boolector, Yices and
+  Z3 on one VC of the single conservation task (each slower than Bitwuzla), a
+  symbolic VC in that task, a separate count per VC of the credits inside the
+  unit, depth 2 for `row_buf:in_order` and depth 2 or 3 for
+  `tx_credit:conservation`. No property was weakened or turned into a
+  bounded check.
 - The free-slot property of the rx (a write legal by the counts finds a free
   slot) is still assumed by `rx_credit:residue`, and only the simulation
   assertions of `okr_rx_acct` and `okr_inbuf` check it. We added the

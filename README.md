@@ -91,7 +91,7 @@ with `read_slang`, SymbiYosys with Bitwuzla, ccache, Python 3, and for
 `make synth` and `make pnr` the OpenROAD flow with ASAP7. `.ci/run` installs
 what is missing and runs `make ci`. A clean clone of commit 0c04d7d with an
 empty `HOME` took 35 minutes and 162 CPU minutes with `JOBS=6`, on 8 cores
-that also held two paused layouts and ran helper builds (load 6 to 16): 348
+that also held two paused layouts and ran other builds (load 6 to 16): 348
 tests with no unexpected failure, coverage targets met, formal 219 seconds
 and 820 CPU seconds, and all 30 mutants killed. The radix-16
 testbenches link one tile library per build variant instead of a flat

@@ -3,16 +3,18 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
-A second review of the plan added the cases marked R2. The cases marked R3
-were found in the RTL by the seed sweep and the unit and router testbenches,
-and each changed the specification. The cases marked R4 come from a review of
-the later change that advertises a session's credits at link-up, and are not
-yet fixed unless the row says so. The cases marked R5 come from a read of the
-RTL, the testbench and the results after the radix-64 acceptance runs.
-Every finding below was fixed in the plan before the RTL was written, or is
-marked otherwise.
-The last column names the test or run that covers the case, or says that it is
-not yet written.
+The cases marked DR come from that review and those marked R2 from a second
+review of the plan. Both sets were fixed in the plan before the RTL was
+written. The cases marked R3 were found in the RTL by the seed sweep and the
+unit and router testbenches, and each changed the specification. The cases
+marked R4 come from a review of the later change that advertises a session's
+credits at link-up, and those marked R5 from a read of the RTL, the testbench
+and the results after the radix-64 acceptance runs. The R3 to R5 cases are
+fixed in the specification and the RTL unless the Fix column says otherwise.
+
+The last column names the test or run that covers the case, which checks it
+through an assertion or a compare with its model. Where no test covers the
+case yet, the column says so.
 
 .. list-table::
    :header-rows: 1
@@ -32,11 +34,12 @@ not yet written.
      - high
      - Link sessions. Each port has ready_o, and the link comes up only while
        both ends are ready, which needs an input buffer empty of the old
-       session. Tx credits reload at link-up and rx pending credits are
-       dropped at link-down.
-     - Router tests ``link_down`` and ``reset`` (2x2 and 4x4, both builds),
-       input buffer tests ``link_down``, ``link_down_closed`` and
-       ``random_sessions``
+       session (R3-7 later removed that wait). Tx credits reload at link-up
+       and rx pending credits are dropped at link-down.
+     - Router tests ``link_down`` (radix 4 and 16) and ``port_reset`` (radix
+       4, port reset with the neighbor's link up and a packet half sent),
+       both builds, and input buffer tests ``link_down``,
+       ``link_down_closed`` and ``random_sessions``
    * - DR-2
      - Drain stops in the middle of a packet. A credit returns after the
        header and two flits of a 9-flit packet were discarded, drain ends, and
@@ -47,8 +50,10 @@ not yet written.
        column-buffer VC, and starts and ends only at packet boundaries. The
        release of a port reset also waits for a tx discard to reach its tail.
      - Switch and output test ``stuck_output`` (the neighbor resumes in
-       mid-drain with 9-flit packets) and router test ``stuck_resume``. Port
-       reset cleared in mid-discard: not yet written
+       mid-drain with 9-flit packets) and router test ``stuck_resume``. The
+       input buffer test ``link_down`` checks that ``ready_o`` stays low while
+       the output's tx discard flag is set. No test yet checks that a port
+       reset cleared in the middle of a discard waits for its tail
    * - DR-3
      - A 10-flit packet with last on the tenth flit passes the checker, and
        the payload of a packet with a bad header check is counted again as
@@ -112,15 +117,20 @@ not yet written.
      - medium
      - The input scheduler is packet-granular, and the row buffer gives
        weight to the VC that holds a column lock (see R2-1 for the order).
-     - Switch and output test ``two_flows``
+     - Switch and output test ``two_flows`` covers the row buffer and the
+       subswitch (the contested output busy at least 90% of the window). Its
+       row-bus drivers keep the packet-granular rule themselves, so no test
+       yet covers the input buffer's scheduler for this case
    * - DR-10
      - Every input of a Clos switch picks the up port that looked least
        congested a few cycles ago, so about 500 flits land on one port before
        they all move on together.
      - medium
      - Each input draws two up ports at random and takes the less congested.
-     - Route unit test ``adaptive`` checks the two draws, and router test
-       ``up_balance`` checks the load of every up port at full load
+     - Route unit test ``adaptive`` in the Clos build (a congested up port
+       taken no more often than two draws allow, and every up port chosen),
+       and router test ``up_balance`` (the load of every up port at full
+       load, within 40% of its share)
    * - DR-11
      - The watchdog starts late. Credits stop while about 246 remain, no
        packet waits until they run out, and the first discard comes about 250
@@ -154,8 +164,10 @@ not yet written.
      - medium
      - The loop length may not exceed the per-VC depth. Timing registers go
        outside the loops, or the depth grows with the loop.
-     - Switch and output tests ``line_rate_*``, router test
-       ``throughput_1vc``
+     - Switch and output tests ``line_rate_1``, ``line_rate_5`` and
+       ``line_rate_9`` (a flit in every cycle on the column channel and the
+       link). Router test ``throughput_1vc`` fails only below 80% of port
+       rate
    * - DR-15
      - A dragonfly router fed from terminal ports with one message class puts
        all traffic on one VC, which caps throughput.
@@ -189,8 +201,8 @@ not yet written.
      - high
      - The port reset bit resets to 1, so ready_o stays low until software has
        loaded and committed the tables and cleared it.
-     - Router test ``ready_gate``: no ``ready_o`` and no link for 500 cycles
-       after reset, until the tables are loaded and port reset is cleared
+     - Router test ``ready_gate`` (no ``ready_o`` and no link for 500 cycles
+       after reset, before the tables are loaded and port reset is cleared)
    * - R2-4
      - A packet loses its tail and the open-packet timeout counts it. Its VC
        is in discard-to-last, so the next good packet on that VC is dropped
@@ -245,8 +257,10 @@ not yet written.
        ``link_up_i`` is low (R5-1). Flits read for the link but not sent wait
        in a three-entry tx queue, and a packet that sent nothing starts again
        in the next session.
-     - Switch and output tests ``tx_link_down`` and ``random_sessions``,
-       router test ``bad_neighbor`` (dragonfly)
+     - Switch and output tests ``shown_at_down`` (a first flit at the pins
+       as the link falls), ``link_down_sweep``, ``tx_link_down`` and
+       ``random_sessions``, router tests ``tx_down_position`` and
+       ``bad_neighbor``
    * - R3-3
      - On a slow port, 1-flit packets on other VCs take each shared credit
        as it returns, so a 9-flit packet never starts and the watchdog
@@ -287,7 +301,8 @@ not yet written.
      - Fixed by the advertisement of a session's credits at link-up.
        ``ready_o`` no longer waits for packets of earlier sessions to leave
        the input buffer.
-     - Router tests ``bad_neighbor`` (Clos) and ``link_flap``
+     - Router tests ``bad_neighbor`` and ``link_flap`` (the link back within
+       4 cycles of the link layer asking)
    * - R4-1
      - A released packet of the earlier session frees its last slot in the
        cycle the new session starts. The residue bitmap is copied from the
@@ -306,7 +321,8 @@ not yet written.
        session is freed as a slot of the session.
      - ``make formal`` tasks ``rx_credit:conservation_low``,
        ``rx_credit:conservation_high`` and ``rx_credit:residue``, which free
-       slots in the start cycle
+       slots in the start cycle, and input buffer test ``start_free`` (a free
+       swept across the start cycle)
    * - R4-2
      - The downstream holds 20 residue slots behind one of its outputs that
        has stalled, with its own ``WDOG_TIMEOUT`` at 0 or above ours. It pays
@@ -338,14 +354,15 @@ not yet written.
        as a limit. Holding the timers until the first return was not chosen,
        because a neighbor that comes up and never pays would then keep the
        output's packets forever. The test of this case then put every VC of
-       the Clos build into drain within 35 cycles of link-up, with every
-       return on time: each VC had credits taken for flits that waited for the link
-       behind seven other VCs, and those credits ran its timer. The timer now
-       runs in a session only for flits sent and not yet credited and for a
-       packet whose start does not fit, so a wait for the link never runs it.
-     - Switch and output test ``link_up_timeout`` (``WDOG_TIMEOUT`` 8, no
-       drain with the first return 1 to 8 cycles after link-up, and every
-       VC drained at 9)
+       the Clos build into drain within 35 cycles of link-up, although every
+       return came on time. Each VC had credits taken for flits that waited
+       for the link behind seven other VCs, and those credits ran its timer.
+       The timer now runs in a session only for flits sent and not yet
+       credited and for a packet whose start does not fit, so a wait for the
+       link never runs it.
+     - Switch and output test ``link_up_timeout`` (``WDOG_TIMEOUT`` 8, every
+       packet delivered with the first return 1 to 8 cycles after link-up,
+       and every VC drained at 9)
    * - R4-4
      - The header of a 9-flit VC 0 packet is in the tx queue, unsent, when the
        link falls. At the next link-up the downstream residue is 190 slots, so
@@ -388,8 +405,10 @@ not yet written.
      - None in the design, because an extra credit can only be seen once it
        exceeds what is outstanding. A test must inject excess credits only on
        a VC with nothing outstanding, owed credits included.
-     - Router tests ``excess_credit`` and ``bad_neighbor``, which inject
-       excess credits only once the traffic has drained
+     - Router tests ``excess_credit`` (returns on idle ports and on a VC the
+       stopped sink holds nothing of) and ``bad_neighbor`` (returns on output
+       VC 7, which no packet uses), and ``faults``, which returns them once
+       the traffic has drained
    * - R5-1
      - The link layer drops ``link_up_i``. ``tx_flit_o.valid`` falls in the
        same cycle through logic, so the router has a path from an input pin

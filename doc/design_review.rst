@@ -39,7 +39,8 @@ case yet, the column says so.
      - Router tests ``link_down`` (radix 4 and 16) and ``port_reset`` (radix
        4, port reset with the neighbor's link up and a packet half sent),
        both builds, and input buffer tests ``link_down``,
-       ``link_down_closed`` and ``random_sessions``
+       ``link_down_closed`` and ``random_sessions``. No test yet loses a
+       flit inside the link after its credit was taken
    * - DR-2
      - Drain stops in the middle of a packet. A credit returns after the
        header and two flits of a 9-flit packet were discarded, drain ends, and

@@ -109,7 +109,7 @@ requirements' figures.
 | The same with all traffic on one VC | reported | 91.3% in both builds | `make accept` (`throughput_1vc`) |
 | Bad neighbor at radix 64, 1 packet in 500 damaged in each class under full load | no good packet lost, every bad packet counted once | no good packet lost and every counter exact in both builds. Dragonfly 126,341 and Clos 126,294 packets delivered, 221 to 280 damaged in each class, with 274 and 262 link-downs mid-packet | `make accept` (`bad_neighbor`) |
 | Stuck output, first discard after the last credit | timeout + 64 = 320 cycles | 269 and 274 cycles at radix 4, 293 at radix 16, seen at `irq_o` | `make test` (`stuck_output`) |
-| The same with the link held down, and with the neighbor resuming in mid-drain | 320 cycles | 263 to 274 cycles at radix 4, 265 and 271 at radix 16 | `make test` (`stuck_link_down`, `stuck_resume`) |
+| The same with the link held down, and with the neighbor resuming in mid-drain | 320 cycles | 263 to 274 cycles at radix 4 (both tests), 265 and 271 at radix 16 (`stuck_link_down`, which is the only one of the two at radix 16) | `make test` (`stuck_link_down`, `stuck_resume`) |
 | Stuck output, worst change of the other outputs' rate over 10,000 cycles | at most 5% | 0.3% at radix 4, 0.7% at radix 16, 0.7% at radix 64 in both builds. With the link held down 0.6% at radix 4 and 1.8% at radix 16 | `make test`, `make accept` (`stuck_output`) |
 | Stuck output at radix 64, first discard after the last credit | 320 cycles | 266 cycles dragonfly, 267 Clos, seen at `irq_o` | `make accept` (`stuck_output`) |
 | The same with the link held down, radix 64 | 320 cycles, other outputs within 5% | 258 cycles and 0.8% dragonfly, 264 cycles and 0.8% Clos | `make accept` (`stuck_link_down`) |
@@ -118,7 +118,7 @@ requirements' figures.
 | The same at radix 64, one of 32 global ports credited at a quarter of line rate | at least 2 times | 116 times (29.08 against 0.25 flits a cycle, dragonfly) | `make accept` (`adaptive_detour`) |
 | All 63 other inputs converging on one output at radix 64, 4,000 cycles after 1,000 of warm-up | every packet delivered, no input starved (testbench floor of half the fair share, 31 flits, and at most 4,608 cycles between packets of one input) | output busy every cycle. Least-served input 42 flits dragonfly, 31 Clos (exactly at the floor). Longest gap 881 cycles dragonfly, 2,080 Clos | `make accept` (`hotspot`) |
 | All 63 other inputs converging on one output at radix 64, 20,000 cycles, packets per input against the stated share P = T / (NumRows * n) | every input within 4 * sqrt(P) of P (about 62.5 +- 31.6 packets) | seeds 1 to 3 passed in both builds, output busy every cycle. Least and most of the share: dragonfly 0.876 and 1.131, Clos 0.734 and 1.211 | `make accept` (`converge_share`) |
-| The same at radix 16, 36,000 cycles | as above | seeds 1 to 5 passed in both builds, every input between 0.911 and 1.128 of its share | `make test` (`converge_share`) |
+| The same at radix 16, 36,000 cycles | as above | seed 1 (in `make test`) and seeds 2 to 5 (`make test SEEDS=1-5`) passed in both builds, every input between 0.911 and 1.128 of its share | `make test` (`converge_share`) |
 | Clos up-port load at full load, worst 1,000-cycle slice against the fair share | within the testbench's 40% | 3% at radix 4, 4% at radix 16 and 64 | `make test` and `make accept` (`up_balance`) |
 | Credit round trip of this router as a downstream, zero load, from a flit at `rx_flit_i` to its credit at `rx_credit_o` | as stated in the interface notes: flit i of a packet returned in cycle max(h + 11, t + 6) + i | 11, 11 and 14 cycles per flit for 1-, 5- and 9-flit packets, every flit exactly as stated, radix 4 and 16, both builds | `make test` (`credit_round_trip`) |
 | Full load on every VC behind sinks that return credits as this router does, `WDOG_TIMEOUT` 150 | no VC drains, wait for a return at most 149 cycles | no drain, no packet lost. Worst wait 96 / 57 cycles dragonfly, 99 / 101 Clos (radix 4 / 16) | `make test` (`wdog_neighbor`) |
@@ -126,7 +126,7 @@ requirements' figures.
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
 | Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each in a clean `make ci`. M24 is also caught by `make formal` (`col_buf:drain_bound`) | `make mutants` |
-| Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.9% of lines and 99.0% of branches for the design, every unit at 99.6% of lines and 96.6% of branches or more, 86 of 86 cover points hit, over 302 tests | `make coverage` |
+| Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.9% of lines (2,823 of 2,825) and 99.0% of branches (200 of 202) for the design, every unit at 99.6% of lines and 96.6% of branches or more, 90 of 90 cover points hit, over the 347 tests that passed in the `make ci` check of commit 0c04d7d | `make coverage` |
 | Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached, see below, in 820 CPU seconds and 219 seconds with six tasks at a time in the `make ci` check of commit 0c04d7d, on 8 cores that also ran a paused layout (load 6 to 10). The longest task took 141 CPU seconds (`rx_credit:pool`). The manual task `inbuf:chains_wide` is left out | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
 | Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Global CSR block (dragonfly, 7,671 cells, laid out from commit 70e71a3, whose CSR RTL is unchanged since): setup +458 / +905 ps, hold +31 / +26 ps, 0 DRC, 0 unrouted. Route: setup +3 ps (slow) and hold +11 ps (fast) after global routing with no overflow, detailed routing stopped for lack of memory. Other blocks not laid out yet | `make pnr` |
@@ -185,8 +185,9 @@ slot of its queue is read, a write that joins a discarded packet, and a link
 behind a queue that is being read, all within 6 cycles of reset.
 
 The radix-64 figures come from one `make accept` with two jobs on commit
-966075e, started on a clean clone, in which all 26 runs of `dv/accept.list`
-passed. The bad-neighbor row comes from `bad_neighbor` run with the same
+966075e, started on a clean clone, in which all 26 runs that `dv/accept.list`
+then held passed. The six `converge_share` runs were added to the list later and ran
+on a later commit. The bad-neighbor row comes from `bad_neighbor` run with the same
 command line on commit 9981e1c, which changes only the testbench, so that
 every fault class is injected at its drawn rate. The machine ran other work
 at a load of 15 to 19 on 8 cores.
@@ -226,7 +227,11 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   timer in a session only for flits in flight and for starts that do not
   fit, except `stuck_output`, which `make accept` ran again on commit
   ffbe790 with the change in both builds, with the same figures (266 and
-  267 cycles, 0.7%).
+  267 cycles, 0.7%). Every radix-64 run, the `make synth` figures and the
+  gate-level netlists also predate the registered tx valid, the split of
+  the route tables into their own module, the open-age mark of the input
+  buffer and the ingress release path that starts at flops. They will be
+  measured again on the release tree.
 - Design review R4-4: a packet kept in the tx queue across a link-down
   still stops its port while the downstream keeps a residue above 247 slots.
   The timers of the port's other VCs do not run meanwhile, so only the kept
@@ -243,8 +248,9 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   own outputs can spread a 9-flit packet over up to 84 cycles, and the
   testbench's neighbor model reads released packets in tail order while the
   router serves its 64 queues round robin, so the router can hold a credit
-  longer than the model. `wdog_neighbor` saw a worst wait of 106 cycles
-  (radix 4, Clos, seed 4) and no drain at 146. At 21 cycles (the zero-load
+  longer than the model. A seed sweep of `wdog_neighbor` (`make test
+  SEEDS=...`) saw a worst wait of 106 cycles (radix 4, Clos, seed 4), above
+  the 99 of the listed seed, and no drain at 146. At 21 cycles (the zero-load
   round trip plus the return wait) VCs drained under full load in both
   builds and good packets were discarded, as the watchdog specifies. The
   test polls `STATUS` one port at a time, so a drain that discards nothing
@@ -321,16 +327,16 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   builds) ran on the tree just before the output watchdog change, and has
   not run with it. The radix-4 sweep and the switch and output unit sweeps
   ran with it.
-- `make pnr` has laid out two of the radix-16 tile's blocks (congestion and
-  port CSR), both in the dragonfly build. The partition comes from one
+- `make pnr` has laid out three of the radix-16 tile's blocks (congestion,
+  port CSR and the global CSR block), all in the dragonfly build. The partition comes from one
   synthesis of the radix-16 tile with its units kept, run by hand with the
   flow's synthesis step outside a make target: 209,000 cells and 62 RAM
   macros (input buffer 58,500, switch 55,400, route 39,900, ingress 23,700,
   output 23,000, port CSR 7,200, congestion 640). The port CSR run used 60
   ps of credited sending clock tree in its minimum input delays, not the 80
-  ps now in the SDC. The ingress, output, input buffer, row buffer and
-  switch allocator blocks are not laid out, and the input buffer must be
-  split to stay under 40,000 cells.
+  ps now in the SDC. The ingress, route, output, input buffer, row buffer
+  and switch allocator blocks have no layout figure yet, and no Clos block
+  has been laid out. The input buffer is laid out whole, as one unit.
 - The route block failed at CTS in an earlier run, on a path from the bank
   select input to the busy flag output. With the flag registered, a later
   run of `make pnr` passed CTS with setup +13 ps at the slow corner (from
@@ -389,13 +395,9 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   log's lost flag). It took 3 hours 17 minutes at one job, almost all of it
   to verilate the 24 units of the netlist, and 32 seconds to simulate. The
   Clos build has no `make gls_test` run.
-- The input buffer (58,500 cells at radix 16) cannot be split into
-  submodules under 40,000 cells, because most of it is its own logic, such
-  as the 2,048-bit next-slot array in flops. Moving that array into a RAM
-  behind a wrapper would allow it.
 - `make synth` figures are from synthesis without wire delays or clock
-  uncertainty, so layout will take some of the margin, and they predate this
-  change.
+  uncertainty, so layout will take some of the margin, and they come from
+  commit 655be39, before the RTL changes listed above.
 - The tile is far larger than the architecture's estimate of about 30,000
   cells for a radix-16 tile (209,000, see above). At radix 64 the switch
   alone is 121,000 cells, mostly sideband and head registers of the row

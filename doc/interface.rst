@@ -542,15 +542,18 @@ written for:
 
 * an address that maps to no register, including a port at or above
   ``NumPorts`` and a table index beyond the table;
-* a write to a read-only register;
+* an address that is not word aligned (``paddr_i[1:0]`` not zero);
+* a write to a read-only register (access RO alone);
 * a write with ``pprot_i[0]`` clear (unprivileged);
 * a read with ``pstrb_i`` not zero;
 * a per-port or table access that no tile answers within 64 cycles. This
   only happens when a tile has failed, and such a write may still have taken
   effect.
 
-Read-write registers honour ``pstrb_i``. Counters are 32 bits, saturate at the
-maximum and clear on any write. Reset values not listed are zero.
+Read-write registers honour ``pstrb_i``. Registers marked "RO, write clears"
+(the counters and ``LOG_LOST``) are 32 bits and saturate at the maximum, and
+any write without an error clears them, whatever ``pstrb_i``. Reset values not
+listed are zero.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -619,7 +622,8 @@ Global registers
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - Same bits. ``irq_o`` is the OR of status and enable
+     - Same bits. ``irq_o`` is the OR over all bits of ``IRQ_STATUS`` AND
+       ``IRQ_ENABLE``, one cycle after them
    * - 0x048
      - ``LOG_COUNT``
      - RO
@@ -633,9 +637,9 @@ Global registers
        the oldest record
    * - 0x050
      - ``LOG_LOST``
-     - RW
+     - RO, write clears
      - 0
-     - Records lost on their way to the log, saturating. Any write clears it
+     - Records lost on their way to the log, saturating
    * - 0x100 + 4k
      - ``ROLES0`` to ``3``
      - RW
@@ -701,7 +705,7 @@ Port p's registers start at 0x10000 + 0x100 p.
      - ``DRAIN_CLEAR``
      - WO
      - 0
-     - Writing a one to bit v ends drain on VC v
+     - Writing a one to bit v ends drain on VC v. Reads as zero
    * - 0x24
      - ``TX_CREDIT_STATUS``
      - RO

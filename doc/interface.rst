@@ -156,10 +156,14 @@ Dragonfly build. The VC is ``{mclass, level}`` with ``vc[2] = mclass`` and
 local 0 to 2, global 0 and 1. A packet that arrived on a global port has its
 level raised by one. It leaves on a local port at that level (at most 2), on a
 global port at that level (at most 1) and on a terminal port at level 0. A
-packet whose level would be too high is discarded as bad VC.
+packet whose level would be too high is discarded as bad VC. The output VC
+takes its level from the input VC and ``vc[2]`` from the header's ``mclass``,
+so a packet whose input ``vc[2]`` differs from its ``mclass`` leaves on a VC of
+its ``mclass``.
 
 Folded Clos build. The VC is ``{tclass, mclass}`` with ``vc[2:1] = tclass``
-and ``vc[0] = mclass``. All eight VCs are legal by role.
+and ``vc[0] = mclass``. All eight VCs are legal by role. The output VC comes
+from the header alone, whatever the input VC.
 
 In both builds the per-port ``legal_vcs`` mask also applies. A flit on a VC
 that is not legal is dropped and counted as bad VC once per packet.
@@ -178,13 +182,30 @@ uses the group table. A destination in the group but at another switch
 gives the port. A packet that enters on a local port and would leave on a
 local port is discarded with the bad-turn cause.
 
+With adaptive routing on, an unordered packet that enters on a terminal port
+and whose destination is in another group may take a non-minimal path. It then
+leaves on any port whose role is global, other than the minimal choice, on VC
+``{mclass, 0}``. The choice depends on congestion levels and ``DF_BIAS`` by
+the rule in the microarchitecture notes (Route unit), so a test predicts the
+set of legal outputs rather than one port. With no global port besides the
+minimal choice, the packet takes the minimal path.
+
 Folded Clos build. The switch level ``ROUTE_CTRL.clos_level`` decides what is
 below this switch. At level 0 a destination with this group and this switch
 is below and uses the terminal table. At level 1 a destination with this group
 is below and uses the switch table. At level 2 every destination is below and
 uses the group table. Any other packet goes up, to one of the ports whose role
 is up. A packet from an up port that would leave on an up port is discarded
-with the bad-turn cause.
+with the bad-turn cause. A packet that would go up from a router with no up
+port is discarded with the unknown-destination cause.
+
+A role or level that the build does not use has this effect:
+
+* Dragonfly, role up (3). No VC is legal at the port's ingress, so every
+  packet that enters there is discarded as bad VC. As an output the port is
+  treated like a terminal port, and it is never a non-minimal choice.
+* Clos, roles local (1) and global (2). The port is treated as a down port.
+* Clos, ``clos_level`` 3. The switch acts as at level 2.
 
 Ordered packets take a fixed choice among the valid candidates (or the up
 ports), from a hash of the input port, the destination and the traffic class.

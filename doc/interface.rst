@@ -228,15 +228,23 @@ reserve and shared sizes are per-port registers with reset values 9 and 184.
 A session starts when ``link_up_i`` is seen high while ``ready_o`` is high, and
 ends when ``link_up_i`` falls or port reset is set. The link layer must bring
 a link up only while both ends are ready, and take it down when either end
-drops ready. ``ready_o`` rises when the router is out of reset, the port is
-not in port reset, and no packet that the tx began to discard in port reset is
-still in the middle. After a port reset it also waits until the input buffer
-is empty. It does not wait for packets of an earlier session to leave the
+drops ready. A new session also needs ``link_up_i`` to have been low in at
+least one cycle since the previous session ended. A link-down meets this
+already, but after a session that port reset ended, the link layer must take
+``link_up_i`` low for at least one cycle before the port can start another.
+
+``ready_o`` rises when the router is out of reset, the port is not in port
+reset, and no packet that the tx began to discard in port reset is still in
+the middle. After a port reset it also waits until the input buffer is empty
+and the ingress checker holds no packet that awaits its route result or its
+discard. It does not wait for packets of an earlier session to leave the
 buffer, because the credits of a new session are advertised (see below). Once
 high, it stays high until port reset is set or a session that has started
 ends. A watchdog drain that starts while the link is down does not take it
-away. At the end of a session ``ready_o`` falls two cycles after
-``link_up_i`` and stays low for at least one cycle, even with an empty buffer.
+away. When ``link_up_i`` ends a session, ``ready_o`` falls two cycles later,
+stays low for exactly one cycle and then rises again, whatever the buffer
+holds. A write that sets port reset takes ``ready_o`` low in the cycle before
+its own ``pready_o``.
 
 A session starts with every credit held by the downstream. The upstream's tx
 sets the outstanding count of every VC to its reserve, and that of VC 0 to its
@@ -259,6 +267,10 @@ allows:
 * An owed credit is returned like any other, coalesced with the credits
   pending on its VC.
 
+If ``u`` is the first cycle of the session with ``link_up_i`` high,
+``rx_credit_o.valid`` is low up to cycle ``u + 5``, and the first owed credits
+leave in cycle ``u + 6`` when the buffer has a free slot.
+
 The rx keeps the upstream's view of its buffer by VC. A VC's count starts at
 what it owes on that VC, rises by each flit written in the session and falls
 by each owed credit returned and by each slot of the session freed. The
@@ -280,6 +292,10 @@ At the end of a session the rx drops its pending credits and the credits it
 still owes, discards every open packet (one link-down count each) and lets
 released packets drain through the router without credit. Their slots become
 the residue of the next session. Flits received outside a session are ignored.
+``rx_credit_o.valid`` can still be high in the first two cycles with
+``link_up_i`` low, and it is low from the third such cycle until the next
+session. When port reset ends the session, it is low from the cycle before the
+write's ``pready_o``.
 
 Transmit
 --------
@@ -308,10 +324,11 @@ robin among the VCs that may start. The shared pool has one waiter at a time:
   for a start, for example in drain or outside a session.
 
 A credit return beyond what is outstanding on that VC is clipped and counted
-as excess credit. This includes a return on a VC with nothing outstanding. Its
-error record has the outstanding count before the return in detail bits 15:8
-(255 if higher), the VC in bits 6:4 and the returned count in bits 3:0. A
-return with a count of zero, and every return outside a session, is ignored.
+as excess credit. This includes a return on a VC with nothing outstanding. A
+return is counted only in a cycle in which ``link_up_i`` is high and was high
+in the cycle before. A return in the first cycle of a session is therefore
+ignored, as is every return outside a session and every return with a count
+of zero.
 
 A flit is transferred in a cycle in which ``tx_flit_o.valid`` and
 ``link_up_i`` are both high. The link layer ignores ``tx_flit_o`` while
@@ -350,17 +367,19 @@ and on a return on any VC of the port while the VC has no credit taken by its
 packets outstanding, because such a VC waits only for the shared pool. A
 credit return pays for the VC's flits in flight and the credits taken by its
 packets first, and then for what the downstream still owes from its
-advertisement, so owed credits alone never run the timer. After
-``WDOG_TIMEOUT`` cycles without progress the VC enters drain, shown in
-``STATUS`` bits 15:8.
+advertisement, so owed credits alone never run the timer. A VC whose timer
+runs without a break enters drain ``WDOG_TIMEOUT`` + 2 cycles after the last
+return at ``tx_credit_i`` that restarted it. ``STATUS`` bits 15:8 show the VCs
+in drain.
 
-Link-up restarts every timer, as a credit return does. At link-up no VC has
-credits taken by its packets, so the first return of the session, on any VC,
-restarts every timer again. A VC with a packet waiting at link-up therefore
-enters drain before that return if it reaches ``tx_credit_i`` more than
-``WDOG_TIMEOUT`` cycles after the first cycle with ``link_up_i`` high, and
-not otherwise. ``WDOG_TIMEOUT`` must be at least the downstream's delay from
-link-up to its first return, or good packets waiting at link-up are drained.
+Link-up restarts every timer, as a return in the first cycle with
+``link_up_i`` high would. At link-up no VC has credits taken by its packets,
+so the first return of the session, on any VC, restarts every timer again. A
+VC with a packet waiting at link-up therefore enters drain if that return
+reaches ``tx_credit_i`` more than ``WDOG_TIMEOUT`` cycles after the first
+cycle with ``link_up_i`` high, and not otherwise. ``WDOG_TIMEOUT`` must be at
+least the downstream's delay from link-up to its first return, or good packets
+waiting at link-up are drained.
 For the same reason it must exceed the downstream's credit round trip, which
 includes the downstream's wait to send the return. A downstream that returns
 one (VC, count) pair per cycle, round robin, can take a cycle for each VC
@@ -393,9 +412,11 @@ While a VC drains:
   other VCs of the port can start again.
 * No packet starts on that VC.
 
-Drain ends on progress as defined above, on a write of one to its bit of
-``DRAIN_CLEAR``, at link-up and at port reset. A packet discard that is under
-way finishes at its tail.
+Drain ends two cycles after a return at ``tx_credit_i`` that counts as the
+VC's progress, and two cycles after the first cycle with ``link_up_i`` high.
+A write of one to its bit of ``DRAIN_CLEAR``, or a write that sets port reset,
+ends it in the cycle before the write's ``pready_o``, and no VC drains while
+port reset is set. A packet discard that is under way finishes at its tail.
 
 A kept packet whose VC the downstream does not pay therefore holds the port
 until its VC drains. With ``WDOG_TIMEOUT`` at 0 it holds the port until the
@@ -463,6 +484,10 @@ its tail intact.
 A first flit on a VC that is discarding the rest of a bad packet ends the
 discard and starts a new packet, which gets every check. After an open-packet
 timeout the VC discards until the next first flit, without further counts.
+The timeout counts from the last flit on the open packet's VC at
+``rx_flit_i``. If that flit came in cycle ``f``, a flit on the VC in cycle
+``f + OPEN_TIMEOUT`` still continues the packet, and a flit in any later cycle
+finds it already cut.
 
 Packets are delivered in order per input, input VC, output and output VC.
 Packets from one input on different input VCs may leave in the order their
@@ -519,6 +544,28 @@ detail field. A record is written for:
 Causes 15 to 17 are counted but write no record. We call the records written
 this way logged events.
 
+The detail field (``LOG_DATA`` bits 15:0) depends on the cause. Fields not
+listed are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Detail
+   * - 1 to 6, 8 to 10, 12, and 11 for a packet
+     - [15:13] input VC, [12:0] bits 12:0 of the packet's ``dest`` as received
+   * - 7 (framing)
+     - [15:13] input VC
+   * - 11 for a lookup, 13
+     - [15:14] table (0 group, 1 switch, 2 terminal), [9:0] index
+   * - 14 (excess credit)
+     - [15:8] count outstanding on the VC before the return (255 if higher),
+       [6:4] VC, [3:0] returned count
+   * - 18 (double allocation), 19 (double free)
+     - [7:0] slot number
+   * - 20 (leak)
+     - [8:0] slots owned when the leak is reported
+
 A record travels from its unit through a one-record slot in its port's tile
 to the log, which takes one record per cycle from the ports, round robin. A
 record that finds no room at any step is dropped and counted in
@@ -548,9 +595,8 @@ comes up before software has written and committed the route tables and
 cleared the bit. Port reset on one port does not disturb the others. While it
 is set, ``ready_o`` is low, rx flits are dropped without credit and the tx
 discards whole packets that reach it (after the flit shown in its first cycle,
-see Transmit). After it is cleared, ``ready_o`` rises
-once the input buffer is empty and no packet that the tx began to discard in
-port reset is still in the middle.
+see Transmit). After it is cleared, ``ready_o`` rises as given under Credits
+and link sessions.
 
 Registers
 ---------

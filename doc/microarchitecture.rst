@@ -107,14 +107,14 @@ slot is freed or when it is dropped. A flit dropped because its VC is not
 legal is credited on the VC number it arrived on, because a neighbor built
 like this router has debited that VC. Only overrun flits go uncredited.
 
-``ready_o`` follows the session. Outside a session it rises when the port is
-out of port reset and no packet that the tx began to discard in port reset is
-still in the middle. After a port reset it also waits for an empty buffer and
-an idle ingress. Once the link is up it stays high until the session ends.
-After a session end it is low for one cycle and rises again whatever the
-buffer still holds. A new session starts only after ``link_up_i`` has been
-seen low since the previous one ended. A port reset during a session ends it,
-and its open packets count as link down.
+The checker also owns the rx session and ``ready_o``, with the rules of the
+interface document. An armed flag is set in every cycle in which the
+registered ``link_up_i`` is low and cleared when a session starts, and a
+session starts only while it is set. A link layer that is late to drop the
+link after a port reset therefore cannot reopen the old session. After a port
+reset, ``ready_o`` waits for the input buffer's empty flag (no slot owned and
+the walker idle) and for the checker's packet order to hold no packet and no
+pending discard.
 
 The accounting counts the upstream's view, not the slots. Outside a session
 every VC's count sits at what a new session owes on it (9 on each VC, and 184
@@ -134,9 +134,8 @@ the owed credits minus the residue, so a write legal by the counts always
 finds a free slot. Each cycle the credit return pays the next owed credits in
 the order of the interface document, up to 15 of one VC and never more than
 is payable, and lowers the owed count and the VC's count by the same amount.
-A payment joins the pending credits of its VC. The first owed credits leave
-at ``rx_credit_o`` six cycles after ``link_up_i`` rises. A credit is owed for
-a freed slot only when the session is active in the cycle of the free. At the
+A payment joins the pending credits of its VC. A credit is owed for a freed
+slot only when the session is active in the cycle of the free. At the
 end of a session the pending, owed and payable counts return to their idle
 values.
 
@@ -410,9 +409,9 @@ first flit of the VC does not fit. The fit test ignores the shared-pool waiter
 and the tx queue's hold on starts, because both come from the port. Outside a
 session a VC counts as busy while it has credits taken, owns or has claimed a
 packet, holds a flit in the tx queue, or has a packet start at the head of any
-column buffer. A credit return reaches the watchdog one cycle after the pins,
-and the VC enters drain ``WDOG_TIMEOUT`` + 2 cycles after the last return at
-the pins.
+column buffer. A credit return reaches the watchdog one cycle after the pins
+and restarts the timer in the cycle after that, which gives the drain entry
+time of the interface document.
 
 Counting flits in flight rather than credits taken keeps a VC that waits for
 the link from running its timer. With eight VCs sharing the link, or a Clos

@@ -592,11 +592,13 @@ sent, ``tx_flit_o.valid``, ``ready_o`` and ``pready_o`` are low, and
 
 Every port leaves reset in port reset (``CTRL.port_reset`` = 1), so no link
 comes up before software has written and committed the route tables and
-cleared the bit. Port reset on one port does not disturb the others. While it
-is set, ``ready_o`` is low, rx flits are dropped without credit and the tx
-discards whole packets that reach it (after the flit shown in its first cycle,
-see Transmit). After it is cleared, ``ready_o`` rises as given under Credits
-and link sessions.
+cleared the bit. Port reset on one port does not disturb the others. A write
+to ``CTRL`` takes effect two cycles before its ``pready_o``, so a write that
+sets the bit makes that cycle the first cycle of port reset. While it is set,
+``ready_o`` is low, rx flits are dropped without credit and the tx discards
+whole packets that reach it (after the flit shown in its first cycle, see
+Transmit). After it is cleared, ``ready_o`` rises as given under Credits and
+link sessions.
 
 Registers
 ---------
@@ -911,8 +913,10 @@ Requests that meet
 * ``LOG_DATA`` pop and a new record in the same cycle. Both happen.
 * ``LOG_LOST`` write and a lost record in the same cycle. The record is
   counted after the clear.
-* Port reset written while packets are in flight. The rx drops from the next
-  cycle. The tx sends at most the flit shown in the first cycle of port reset.
+* Port reset written while packets are in flight. Because rx flits are
+  registered before they are checked, the rx drops every flit that reaches
+  ``rx_flit_i`` from the cycle before the first cycle of port reset. The tx
+  sends at most the flit shown in the first cycle of port reset.
   A packet that the tx has started continues to its tail as a discard,
   and every later packet is discarded whole. Each of these packets, including
   one cut at the pins, counts once as tx port reset, never as tx link down.

@@ -243,8 +243,7 @@ high, it stays high until port reset is set or a session that has started
 ends. A watchdog drain that starts while the link is down does not take it
 away. When ``link_up_i`` ends a session, ``ready_o`` falls two cycles later,
 stays low for exactly one cycle and then rises again, whatever the buffer
-holds. A write that sets port reset takes ``ready_o`` low in the cycle before
-its own ``pready_o``.
+holds.
 
 A session starts with every credit held by the downstream. The upstream's tx
 sets the outstanding count of every VC to its reserve, and that of VC 0 to its
@@ -595,10 +594,10 @@ comes up before software has written and committed the route tables and
 cleared the bit. Port reset on one port does not disturb the others. A write
 to ``CTRL`` takes effect two cycles before its ``pready_o``, so a write that
 sets the bit makes that cycle the first cycle of port reset. While it is set,
-``ready_o`` is low, rx flits are dropped without credit and the tx discards
-whole packets that reach it (after the flit shown in its first cycle, see
-Transmit). After it is cleared, ``ready_o`` rises as given under Credits and
-link sessions.
+rx flits are dropped without credit, the tx discards whole packets that reach
+it (after the flit shown in its first cycle, see Transmit), and ``ready_o`` is
+low from its second cycle on. After it is cleared, ``ready_o`` rises as given
+under Credits and link sessions.
 
 Registers
 ---------

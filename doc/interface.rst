@@ -371,8 +371,8 @@ runs without a break enters drain ``WDOG_TIMEOUT`` + 2 cycles after the last
 return at ``tx_credit_i`` that restarted it. ``STATUS`` bits 15:8 show the VCs
 in drain.
 
-Link-up restarts every timer, as a return in the first cycle with
-``link_up_i`` high would. At link-up no VC has credits taken by its packets,
+Link-up restarts every timer, and the drain entry time above counts from the
+first cycle with ``link_up_i`` high as if a return had come in it. At link-up no VC has credits taken by its packets,
 so the first return of the session, on any VC, restarts every timer again. A
 VC with a packet waiting at link-up therefore enters drain if that return
 reaches ``tx_credit_i`` more than ``WDOG_TIMEOUT`` cycles after the first

@@ -156,10 +156,14 @@ Dragonfly build. The VC is ``{mclass, level}`` with ``vc[2] = mclass`` and
 local 0 to 2, global 0 and 1. A packet that arrived on a global port has its
 level raised by one. It leaves on a local port at that level (at most 2), on a
 global port at that level (at most 1) and on a terminal port at level 0. A
-packet whose level would be too high is discarded as bad VC.
+packet whose level would be too high is discarded as bad VC. The output VC
+takes its level from the input VC and ``vc[2]`` from the header's ``mclass``,
+so a packet whose input ``vc[2]`` differs from its ``mclass`` leaves on a VC of
+its ``mclass``.
 
 Folded Clos build. The VC is ``{tclass, mclass}`` with ``vc[2:1] = tclass``
-and ``vc[0] = mclass``. All eight VCs are legal by role.
+and ``vc[0] = mclass``. All eight VCs are legal by role. The output VC comes
+from the header alone, whatever the input VC.
 
 In both builds the per-port ``legal_vcs`` mask also applies. A flit on a VC
 that is not legal is dropped and counted as bad VC once per packet.
@@ -178,13 +182,30 @@ uses the group table. A destination in the group but at another switch
 gives the port. A packet that enters on a local port and would leave on a
 local port is discarded with the bad-turn cause.
 
+With adaptive routing on, an unordered packet that enters on a terminal port
+and whose destination is in another group may take a non-minimal path. It then
+leaves on any port whose role is global, other than the minimal choice, on VC
+``{mclass, 0}``. The choice depends on congestion levels and ``DF_BIAS`` by
+the rule in the microarchitecture notes (Route unit), so a test predicts the
+set of legal outputs rather than one port. With no global port besides the
+minimal choice, the packet takes the minimal path.
+
 Folded Clos build. The switch level ``ROUTE_CTRL.clos_level`` decides what is
 below this switch. At level 0 a destination with this group and this switch
 is below and uses the terminal table. At level 1 a destination with this group
 is below and uses the switch table. At level 2 every destination is below and
 uses the group table. Any other packet goes up, to one of the ports whose role
 is up. A packet from an up port that would leave on an up port is discarded
-with the bad-turn cause.
+with the bad-turn cause. A packet that would go up from a router with no up
+port is discarded with the unknown-destination cause.
+
+A role or level that the build does not use has this effect:
+
+* Dragonfly, role up (3). No VC is legal at the port's ingress, so every
+  packet that enters there is discarded as bad VC. As an output the port is
+  treated like a terminal port, and it is never a non-minimal choice.
+* Clos, roles local (1) and global (2). The port is treated as a down port.
+* Clos, ``clos_level`` 3. The switch acts as at level 2.
 
 Ordered packets take a fixed choice among the valid candidates (or the up
 ports), from a hash of the input port, the destination and the traffic class.
@@ -207,15 +228,22 @@ reserve and shared sizes are per-port registers with reset values 9 and 184.
 A session starts when ``link_up_i`` is seen high while ``ready_o`` is high, and
 ends when ``link_up_i`` falls or port reset is set. The link layer must bring
 a link up only while both ends are ready, and take it down when either end
-drops ready. ``ready_o`` rises when the router is out of reset, the port is
-not in port reset, and no packet that the tx began to discard in port reset is
-still in the middle. After a port reset it also waits until the input buffer
-is empty. It does not wait for packets of an earlier session to leave the
+drops ready. A new session also needs ``link_up_i`` to have been low in at
+least one cycle since the previous session ended. A link-down meets this
+already, but after a session that port reset ended, the link layer must take
+``link_up_i`` low for at least one cycle before the port can start another.
+
+``ready_o`` rises when the router is out of reset, the port is not in port
+reset, and no packet that the tx began to discard in port reset is still in
+the middle. After a port reset it also waits until the input buffer is empty
+and the ingress checker holds no packet that awaits its route result or its
+discard. It does not wait for packets of an earlier session to leave the
 buffer, because the credits of a new session are advertised (see below). Once
 high, it stays high until port reset is set or a session that has started
 ends. A watchdog drain that starts while the link is down does not take it
-away. At the end of a session ``ready_o`` falls two cycles after
-``link_up_i`` and stays low for at least one cycle, even with an empty buffer.
+away. When ``link_up_i`` ends a session, ``ready_o`` falls two cycles later,
+stays low for exactly one cycle and then rises again, whatever the buffer
+holds.
 
 A session starts with every credit held by the downstream. The upstream's tx
 sets the outstanding count of every VC to its reserve, and that of VC 0 to its
@@ -238,6 +266,10 @@ allows:
 * An owed credit is returned like any other, coalesced with the credits
   pending on its VC.
 
+If ``u`` is the first cycle of the session with ``link_up_i`` high,
+``rx_credit_o.valid`` is low up to cycle ``u + 5``, and the first owed credits
+leave in cycle ``u + 6`` when the buffer has a free slot.
+
 The rx keeps the upstream's view of its buffer by VC. A VC's count starts at
 what it owes on that VC, rises by each flit written in the session and falls
 by each owed credit returned and by each slot of the session freed. The
@@ -259,6 +291,10 @@ At the end of a session the rx drops its pending credits and the credits it
 still owes, discards every open packet (one link-down count each) and lets
 released packets drain through the router without credit. Their slots become
 the residue of the next session. Flits received outside a session are ignored.
+``rx_credit_o.valid`` can still be high in the first two cycles with
+``link_up_i`` low, and it is low from the third such cycle until the next
+session. When port reset ends the session, it is low from the cycle before the
+write's ``pready_o``.
 
 Transmit
 --------
@@ -287,10 +323,11 @@ robin among the VCs that may start. The shared pool has one waiter at a time:
   for a start, for example in drain or outside a session.
 
 A credit return beyond what is outstanding on that VC is clipped and counted
-as excess credit. This includes a return on a VC with nothing outstanding. Its
-error record has the outstanding count before the return in detail bits 15:8
-(255 if higher), the VC in bits 6:4 and the returned count in bits 3:0. A
-return with a count of zero, and every return outside a session, is ignored.
+as excess credit. This includes a return on a VC with nothing outstanding. A
+return is counted only in a cycle in which ``link_up_i`` is high and was high
+in the cycle before. A return in the first cycle of a session is therefore
+ignored, as is every return outside a session and every return with a count
+of zero.
 
 A flit is transferred in a cycle in which ``tx_flit_o.valid`` and
 ``link_up_i`` are both high. The link layer ignores ``tx_flit_o`` while
@@ -329,17 +366,19 @@ and on a return on any VC of the port while the VC has no credit taken by its
 packets outstanding, because such a VC waits only for the shared pool. A
 credit return pays for the VC's flits in flight and the credits taken by its
 packets first, and then for what the downstream still owes from its
-advertisement, so owed credits alone never run the timer. After
-``WDOG_TIMEOUT`` cycles without progress the VC enters drain, shown in
-``STATUS`` bits 15:8.
+advertisement, so owed credits alone never run the timer. A VC whose timer
+runs without a break enters drain ``WDOG_TIMEOUT`` + 2 cycles after the last
+return at ``tx_credit_i`` that restarted it. ``STATUS`` bits 15:8 show the VCs
+in drain.
 
-Link-up restarts every timer, as a credit return does. At link-up no VC has
-credits taken by its packets, so the first return of the session, on any VC,
-restarts every timer again. A VC with a packet waiting at link-up therefore
-enters drain before that return if it reaches ``tx_credit_i`` more than
-``WDOG_TIMEOUT`` cycles after the first cycle with ``link_up_i`` high, and
-not otherwise. ``WDOG_TIMEOUT`` must be at least the downstream's delay from
-link-up to its first return, or good packets waiting at link-up are drained.
+Link-up restarts every timer, and the drain entry time above counts from the
+first cycle with ``link_up_i`` high as if a return had come in it. At link-up no VC has credits taken by its packets,
+so the first return of the session, on any VC, restarts every timer again. A
+VC with a packet waiting at link-up therefore enters drain if that return
+reaches ``tx_credit_i`` more than ``WDOG_TIMEOUT`` cycles after the first
+cycle with ``link_up_i`` high, and not otherwise. ``WDOG_TIMEOUT`` must be at
+least the downstream's delay from link-up to its first return, or good packets
+waiting at link-up are drained.
 For the same reason it must exceed the downstream's credit round trip, which
 includes the downstream's wait to send the return. A downstream that returns
 one (VC, count) pair per cycle, round robin, can take a cycle for each VC
@@ -372,9 +411,11 @@ While a VC drains:
   other VCs of the port can start again.
 * No packet starts on that VC.
 
-Drain ends on progress as defined above, on a write of one to its bit of
-``DRAIN_CLEAR``, at link-up and at port reset. A packet discard that is under
-way finishes at its tail.
+Drain ends two cycles after a return at ``tx_credit_i`` that counts as the
+VC's progress, and two cycles after the first cycle with ``link_up_i`` high.
+A write of one to its bit of ``DRAIN_CLEAR``, or a write that sets port reset,
+ends it in the cycle before the write's ``pready_o``, and no VC drains while
+port reset is set. A packet discard that is under way finishes at its tail.
 
 A kept packet whose VC the downstream does not pay therefore holds the port
 until its VC drains. With ``WDOG_TIMEOUT`` at 0 it holds the port until the
@@ -442,6 +483,10 @@ its tail intact.
 A first flit on a VC that is discarding the rest of a bad packet ends the
 discard and starts a new packet, which gets every check. After an open-packet
 timeout the VC discards until the next first flit, without further counts.
+The timeout counts from the last flit on the open packet's VC at
+``rx_flit_i``. If that flit came in cycle ``f``, a flit on the VC in cycle
+``f + OPEN_TIMEOUT`` still continues the packet, and a flit in any later cycle
+finds it already cut.
 
 Packets are delivered in order per input, input VC, output and output VC.
 Packets from one input on different input VCs may leave in the order their
@@ -498,6 +543,28 @@ detail field. A record is written for:
 Causes 15 to 17 are counted but write no record. We call the records written
 this way logged events.
 
+The detail field (``LOG_DATA`` bits 15:0) depends on the cause. Fields not
+listed are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Detail
+   * - 1 to 6, 8 to 10, 12, and 11 for a packet
+     - [15:13] input VC, [12:0] bits 12:0 of the packet's ``dest`` as received
+   * - 7 (framing)
+     - [15:13] input VC
+   * - 11 for a lookup, 13
+     - [15:14] table (0 group, 1 switch, 2 terminal), [9:0] index
+   * - 14 (excess credit)
+     - [15:8] count outstanding on the VC before the return (255 if higher),
+       [6:4] VC, [3:0] returned count
+   * - 18 (double allocation), 19 (double free)
+     - [7:0] slot number
+   * - 20 (leak)
+     - [8:0] slots owned when the leak is reported
+
 A record travels from its unit through a one-record slot in its port's tile
 to the log, which takes one record per cycle from the ports, round robin. A
 record that finds no room at any step is dropped and counted in
@@ -524,12 +591,13 @@ sent, ``tx_flit_o.valid``, ``ready_o`` and ``pready_o`` are low, and
 
 Every port leaves reset in port reset (``CTRL.port_reset`` = 1), so no link
 comes up before software has written and committed the route tables and
-cleared the bit. Port reset on one port does not disturb the others. While it
-is set, ``ready_o`` is low, rx flits are dropped without credit and the tx
-discards whole packets that reach it (after the flit shown in its first cycle,
-see Transmit). After it is cleared, ``ready_o`` rises
-once the input buffer is empty and no packet that the tx began to discard in
-port reset is still in the middle.
+cleared the bit. Port reset on one port does not disturb the others. A write
+to ``CTRL`` takes effect two cycles before its ``pready_o``, so a write that
+sets the bit makes that cycle the first cycle of port reset. While it is set,
+rx flits are dropped without credit, the tx discards whole packets that reach
+it (after the flit shown in its first cycle, see Transmit), and ``ready_o`` is
+low from its second cycle on. After it is cleared, ``ready_o`` rises as given
+under Credits and link sessions.
 
 Registers
 ---------
@@ -542,15 +610,18 @@ written for:
 
 * an address that maps to no register, including a port at or above
   ``NumPorts`` and a table index beyond the table;
-* a write to a read-only register;
+* an address that is not word aligned (``paddr_i[1:0]`` not zero);
+* a write to a read-only register (access RO alone);
 * a write with ``pprot_i[0]`` clear (unprivileged);
 * a read with ``pstrb_i`` not zero;
 * a per-port or table access that no tile answers within 64 cycles. This
   only happens when a tile has failed, and such a write may still have taken
   effect.
 
-Read-write registers honour ``pstrb_i``. Counters are 32 bits, saturate at the
-maximum and clear on any write. Reset values not listed are zero.
+Read-write registers honour ``pstrb_i``. Registers marked "RO, write clears"
+(the counters and ``LOG_LOST``) are 32 bits and saturate at the maximum, and
+any write without an error clears them, whatever ``pstrb_i``. Reset values not
+listed are zero.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -619,7 +690,8 @@ Global registers
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - Same bits. ``irq_o`` is the OR of status and enable
+     - Same bits. ``irq_o`` is the OR over all bits of ``IRQ_STATUS`` AND
+       ``IRQ_ENABLE``, one cycle after them
    * - 0x048
      - ``LOG_COUNT``
      - RO
@@ -633,9 +705,9 @@ Global registers
        the oldest record
    * - 0x050
      - ``LOG_LOST``
-     - RW
+     - RO, write clears
      - 0
-     - Records lost on their way to the log, saturating. Any write clears it
+     - Records lost on their way to the log, saturating
    * - 0x100 + 4k
      - ``ROLES0`` to ``3``
      - RW
@@ -701,7 +773,7 @@ Port p's registers start at 0x10000 + 0x100 p.
      - ``DRAIN_CLEAR``
      - WO
      - 0
-     - Writing a one to bit v ends drain on VC v
+     - Writing a one to bit v ends drain on VC v. Reads as zero
    * - 0x24
      - ``TX_CREDIT_STATUS``
      - RO
@@ -840,8 +912,10 @@ Requests that meet
 * ``LOG_DATA`` pop and a new record in the same cycle. Both happen.
 * ``LOG_LOST`` write and a lost record in the same cycle. The record is
   counted after the clear.
-* Port reset written while packets are in flight. The rx drops from the next
-  cycle. The tx sends at most the flit shown in the first cycle of port reset.
+* Port reset written while packets are in flight. Because rx flits are
+  registered before they are checked, the rx drops every flit that reaches
+  ``rx_flit_i`` from the cycle before the first cycle of port reset. The tx
+  sends at most the flit shown in the first cycle of port reset.
   A packet that the tx has started continues to its tail as a discard,
   and every later packet is discarded whole. Each of these packets, including
   one cut at the pins, counts once as tx port reset, never as tx link down.

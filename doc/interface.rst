@@ -826,7 +826,8 @@ Route tables
      - 64
 
 A write sets bits [13:0] of the entry in the shadow bank of every port. The
-hardware adds the SECDED check bits and XORs ``ECC_INJECT`` into the codeword.
+entry is written whole, whatever ``pstrb_i``, because the RAM holds the entry
+with its check bits and has no byte enables. The hardware adds the SECDED check bits and XORs ``ECC_INJECT`` into the codeword.
 A read returns the 20-bit codeword ``{check[5:0], entry[13:0]}`` from port 0's
 shadow bank.
 

@@ -255,6 +255,11 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   builds and good packets were discarded, as the watchdog specifies. The
   test polls `STATUS` one port at a time, so a drain that discards nothing
   and ends within a polling round can be missed.
+- In the dragonfly build a packet whose input VC's class bit differs from
+  its header's `mclass` leaves on a VC of its `mclass`, and the mismatch is
+  neither discarded nor counted. A bad neighbor can so move packets between
+  message classes. Whether the mismatch should be a bad-VC fault is open.
+  No test sends such a packet.
 - The specification gives no upper bound for `ready_o` rising after a
   session ends. The router tests check their own bound of 8 cycles and
   measure 3.

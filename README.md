@@ -260,9 +260,9 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   neither discarded nor counted. A bad neighbor can so move packets between
   message classes. Whether the mismatch should be a bad-VC fault is open.
   No test sends such a packet.
-- The specification gives no upper bound for `ready_o` rising after a
-  session ends. The router tests check their own bound of 8 cycles and
-  measure 3.
+- The interface notes now state that `ready_o` falls two cycles after
+  `link_up_i` and is low for exactly one cycle. The router tests still check
+  their own bound of 8 cycles (they measure 3), not this exact timing.
 - `make ci` has not been timed on an idle machine here. Its 162 CPU minutes
   put a 2-core machine at an estimated 90 minutes (half the CPU time plus
   the serial lint and the longest formal task), which has not been measured.

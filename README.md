@@ -126,7 +126,7 @@ requirements' figures.
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
 | Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each in a clean `make ci`. M24 is also caught by `make formal` (`col_buf:drain_bound`) | `make mutants` |
-| Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.9% of lines (2,823 of 2,825) and 99.0% of branches (200 of 202) for the design, every unit at 99.6% of lines and 96.6% of branches or more, 90 of 90 cover points hit, over the 347 tests that passed in the `make ci` check of commit 0c04d7d | `make coverage` |
+| Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,818 of 2,825) and 98.0% of branches (198 of 202) for the design, every unit at 98.9% of lines and 94.1% of branches or more, 90 of 90 cover points hit, over the 292 radix-4 tests that passed in the `make ci` check of commit 0c04d7d. The 55 radix-16 tests were left out of this figure, because their tile library freed its counters before the data was written (since fixed) | `make coverage` |
 | Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached, see below, in 820 CPU seconds and 219 seconds with six tasks at a time in the `make ci` check of commit 0c04d7d, on 8 cores that also ran a paused layout (load 6 to 10). The longest task took 141 CPU seconds (`rx_credit:pool`). The manual task `inbuf:chains_wide` is left out | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
 | Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Global CSR block (dragonfly, 7,671 cells, laid out from commit 70e71a3, whose CSR RTL is unchanged since): setup +458 / +905 ps, hold +31 / +26 ps, 0 DRC, 0 unrouted. Route: setup +3 ps (slow) and hold +11 ps (fast) after global routing with no overflow, detailed routing stopped for lack of memory. Other blocks not laid out yet | `make pnr` |

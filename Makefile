@@ -39,8 +39,9 @@ test:
 	  $(if $(SEEDS),--seeds $(SEEDS))
 
 # COVERAGE
-# Merges the coverage data of the passed tests of the last make test and checks it against the
-# targets. It builds and runs nothing, so after make test ONLY=... it reports on that subset.
+# Merges the coverage data of the tests of the last make test that passed and are not marked xfail,
+# and checks it against the targets. It builds and runs nothing, so after make test ONLY=... it
+# reports on that subset.
 COVERAGE_STRICT ?= 1
 
 coverage:

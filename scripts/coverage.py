@@ -9,6 +9,8 @@ import re
 import subprocess
 import sys
 
+from run_tests import CONFIGS, TILE_LIB_CONFIGS
+
 # Verilator line coverage marks every arm of an if or a case, and "block" for the rest.
 BRANCH_ARMS = {"if", "else", "elsif", "case"}
 
@@ -47,22 +49,37 @@ def declared_points():
 
 
 def passed_tests(out):
-    """Tests of the run's summary that passed, as (config, name, seed)."""
+    """Tests of the run's summary that passed and are not marked xfail, as (config, name, seed),
+    and the number of the others by result."""
     summary = os.path.join(out, "summary.txt")
     if not os.path.exists(summary):
         sys.exit(f"coverage: no test run in {out} (no summary.txt), run make test first")
-    tests, failed = [], 0
+    tests, others = [], collections.Counter()
     with open(summary) as handle:
         for line in handle:
             fields = line.split()
-            if len(fields) < 2 or fields[0] not in ("PASS", "XPASS", "FAIL", "XFAIL"):
+            if len(fields) < 2 or fields[0] not in ("PASS", "XPASS", "FAIL", "XFAIL", "ERROR"):
                 continue
-            tag = fields[1].rstrip(":")
-            if fields[0] in ("PASS", "XPASS"):
-                tests.append(tuple(tag.split("/")))
+            if fields[0] == "PASS":
+                tests.append(tuple(fields[1].rstrip(":").split("/")))
             else:
-                failed += 1
-    return tests, failed
+                others[fields[0]] += 1
+    return tests, others
+
+
+def freed_library(out, config):
+    """True where the tile library of a build is deleted in its final block. Its counters are
+    then read from freed memory when the data file is written, after every final block."""
+    if config not in TILE_LIB_CONFIGS:
+        return False
+    _, _, variant, rows, cols = CONFIGS[config]
+    wrapper = os.path.join(out, f"tile_{'clos' if variant else 'df'}{rows}x{cols}", "tile",
+                           "okr_tile_wrapper.sv")
+    if not os.path.exists(wrapper):
+        sys.exit(f"coverage: {config} was built with a tile library, and its wrapper {wrapper} "
+                 f"is missing")
+    with open(wrapper) as handle:
+        return re.search(r"^\s*final\s+\w+_protectlib_final\(", handle.read(), re.M) is not None
 
 
 def main():
@@ -75,16 +92,23 @@ def main():
     args = parser.parse_args()
 
     # MERGE
-    # Only the tests that passed in the last run count, so that neither a failing test nor the
-    # data of an earlier run reaches the figures.
-    tests, left_out = passed_tests(args.out)
+    # Only the tests that passed in the last run and are not marked xfail count, so that neither
+    # a failing test nor the data of an earlier run reaches the figures.
+    tests, others = passed_tests(args.out)
+    freed = sorted({c for c, _, _ in tests if freed_library(args.out, c)})
+    unusable = [t for t in tests if t[0] in freed]
+    tests = [t for t in tests if t[0] not in freed]
     inputs = [os.path.join(args.out, c, f"cov_{n}_{s}.dat") for c, n, s in tests]
+    print(f"coverage: {len(inputs)} passed tests merged, left out {others['FAIL']} failed, "
+          f"{others['ERROR']} runner errors, {others['XFAIL'] + others['XPASS']} marked xfail")
+    if unusable:
+        print(f"coverage: left out {len(unusable)} passed tests of {', '.join(freed)}, whose tile "
+              f"library frees its counters before they are written")
     missing = [p for p in inputs if not os.path.exists(p)]
     if not tests or missing:
         for path in missing:
             print(f"coverage: no data from a passed test, {path}")
-        sys.exit("coverage: the test run has no usable coverage data (built without --coverage?)")
-    print(f"coverage: {len(inputs)} passed tests merged, {left_out} failed tests left out")
+        sys.exit("coverage: the test run has no usable coverage data")
     merged = os.path.join(args.out, "merged.dat")
     info = os.path.join(args.out, "merged.info")
     subprocess.run(["verilator_coverage", "--write", merged] + inputs, check=True)

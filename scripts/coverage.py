@@ -9,8 +9,6 @@ import re
 import subprocess
 import sys
 
-from run_tests import CONFIGS, TILE_LIB_CONFIGS
-
 # Verilator line coverage marks every arm of an if or a case, and "block" for the rest.
 BRANCH_ARMS = {"if", "else", "elsif", "case"}
 
@@ -67,21 +65,6 @@ def passed_tests(out):
     return tests, others
 
 
-def freed_library(out, config):
-    """True where the tile library of a build is deleted in its final block. Its counters are
-    then read from freed memory when the data file is written, after every final block."""
-    if config not in TILE_LIB_CONFIGS:
-        return False
-    _, _, variant, rows, cols = CONFIGS[config]
-    wrapper = os.path.join(out, f"tile_{'clos' if variant else 'df'}{rows}x{cols}", "tile",
-                           "okr_tile_wrapper.sv")
-    if not os.path.exists(wrapper):
-        sys.exit(f"coverage: {config} was built with a tile library, and its wrapper {wrapper} "
-                 f"is missing")
-    with open(wrapper) as handle:
-        return re.search(r"^\s*final\s+\w+_protectlib_final\(", handle.read(), re.M) is not None
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default="build/test", help="folder of the test run")
@@ -95,15 +78,9 @@ def main():
     # Only the tests that passed in the last run and are not marked xfail count, so that neither
     # a failing test nor the data of an earlier run reaches the figures.
     tests, others = passed_tests(args.out)
-    freed = sorted({c for c, _, _ in tests if freed_library(args.out, c)})
-    unusable = [t for t in tests if t[0] in freed]
-    tests = [t for t in tests if t[0] not in freed]
     inputs = [os.path.join(args.out, c, f"cov_{n}_{s}.dat") for c, n, s in tests]
     print(f"coverage: {len(inputs)} passed tests merged, left out {others['FAIL']} failed, "
           f"{others['ERROR']} runner errors, {others['XFAIL'] + others['XPASS']} marked xfail")
-    if unusable:
-        print(f"coverage: left out {len(unusable)} passed tests of {', '.join(freed)}, whose tile "
-              f"library frees its counters before they are written")
     missing = [p for p in inputs if not os.path.exists(p)]
     if not tests or missing:
         for path in missing:

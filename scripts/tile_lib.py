@@ -38,7 +38,12 @@ def write_wrapper(lib_dir, variant, rows, cols):
     text, heads = re.subn(rf"^module {LIB} \(", lambda _: header, text, flags=re.M)
     text, ends = re.subn(r"^endmodule", lambda _: check, text, count=1, flags=re.M)
     text, configs = re.subn(rf'-module "{LIB}"', '-module "okr_tile"', text)
-    if (heads, ends, configs) != (1, 1, 1):
+
+    # The library's final call deletes its model, and the coverage data is written after every
+    # final block, so the call is dropped to keep the tile's counters alive until then.
+    text, finals = re.subn(rf"^\s*final {LIB}_protectlib_final\(handle__V\);\n", "", text,
+                           flags=re.M)
+    if (heads, ends, configs, finals) != (1, 1, 1, 1):
         return None
 
     path = os.path.join(lib_dir, "okr_tile_wrapper.sv")

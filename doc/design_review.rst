@@ -119,9 +119,9 @@ case yet, the column says so.
      - The input scheduler is packet-granular, and the row buffer gives
        weight to the VC that holds a column lock (see R2-1 for the order).
      - Switch and output test ``two_flows`` covers the row buffer and the
-       subswitch (the contested output busy at least 90% of the window). Its
-       row-bus drivers keep the packet-granular rule themselves, so no test
-       yet covers the input buffer's scheduler for this case
+       subswitch (the contested output busy at least 90% of the window),
+       whose row-bus drivers keep the packet-granular rule themselves. Input
+       buffer test ``packet_sched`` covers the input scheduler
    * - DR-10
      - Every input of a Clos switch picks the up port that looked least
        congested a few cycles ago, so about 500 flits land on one port before

@@ -606,6 +606,17 @@ test runs in both builds on seed 1.
      - ``OPEN_TIMEOUT`` at 0 and packets held open for 700 to 2,100 cycles.
        A header 512 or more cycles old must leave with a stamp in the old
        range, and any other with its true age.
+   * - ``packet_sched``
+     - The case of design review DR-9. One input sends 9-flit and 5-flit
+       packets to two columns on one output VC, first behind held row credits
+       that are then returned after a cycle, then with the credits of column
+       0 returned 24 cycles late. The row bus may leave an open packet, or
+       go idle in it, only while its queue has no row credit. A queue counts
+       as having one while it has a credit even without the returns of the
+       last 8 cycles, the length of the row credit loop, and an idle cycle is
+       also allowed while the buffer holds 192 slots or more, where a read can
+       yield to a write. Each phase must hold released packets in both queues
+       for at least 100 cycles, and the second must leave a dry queue.
 
 Route unit tests
 ----------------

@@ -377,6 +377,7 @@ module tb_ibuf #(
   row_slot_t row_q[MaxCols][$];
   bit [MaxCols-1:0] row_block = '0;
   bit row_hold = 1'b0;  // every column stalled, beside row_block
+  int row_slow[MaxCols] = '{default: 0};  // extra return delay of a contested column
   int row_delay_min = 1;
   int row_delay_max = 1;
   vc_credit_t [MaxCols-1:0] row_credit_drv;
@@ -536,6 +537,8 @@ module tb_ibuf #(
                                               +
                                               row_delay_min
                                               +
+                                              row_slow[row.side.out_col]
+                                              +
                                               below
                                               (
                                                   row_delay_max - row_delay_min + 1
@@ -551,6 +554,106 @@ module tb_ibuf #(
       take_credit(rx_credit);
       while (model.rogue_credits.size() != 0) up_used[model.rogue_credits.pop_front()]++;
       if (model.errors != 0) finish_test();
+    end
+  end
+
+  // INPUT SCHEDULER WATCH
+  // Row credits per queue as seen at the pins. A queue counts as having a credit when it has one
+  // even without the returns of the last RowDepth cycles, because the row credit loop is no
+  // longer than the per-VC depth. A read can only yield to a write when the three other banks
+  // are full.
+  localparam int YieldOccupancy = 3 * Slots / 4;
+
+  bit     sched_watch = 1'b0;
+  longint sched_sent       [MaxCols] [NumVcs];
+  longint sched_back_old   [MaxCols] [NumVcs];
+  longint sched_back_recent[MaxCols] [NumVcs] [$];
+  int     sched_pending    [MaxCols] [NumVcs];  // released flits not yet on the row bus
+  bit     sched_open       [MaxCols] [NumVcs];
+  int     sched_col;
+  int     sched_vc;
+  int     sched_overlap;  // cycles with released flits in two or more queues
+  int     sched_left_dry;  // packets left while their queue had no row credit
+  int     sched_gaps_dry;  // cycles without a flit of an open packet whose queue had no credit
+  int     sched_flits;
+  int     sched_cycles;
+
+  function automatic void sched_clear();
+    for (int c = 0; c < MaxCols; c++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        sched_sent[c][v] = 0;
+        sched_back_old[c][v] = 0;
+        sched_back_recent[c][v].delete();
+        sched_pending[c][v] = 0;
+        sched_open[c][v] = 1'b0;
+      end
+    end
+    sched_col = -1;
+    sched_vc = 0;
+    sched_overlap = 0;
+    sched_left_dry = 0;
+    sched_gaps_dry = 0;
+    sched_flits = 0;
+    sched_cycles = 0;
+  endfunction
+
+  function automatic bit sched_credit(int col, int vc);
+    return sched_sent[col][vc] - sched_back_old[col][vc] < RowDepth;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && running && sched_watch) begin
+      int busy_queues;
+      sched_cycles++;
+
+      // Row credit returns, aged by the loop budget
+      for (int c = 0; c < int'(NumCols); c++) begin
+        if (row_credit[c].valid) sched_back_recent[c][row_credit[c].vc].push_back(cyc);
+        for (int v = 0; v < NumVcs; v++) begin
+          while (sched_back_recent[c][v].size() != 0 &&
+                 sched_back_recent[c][v][0] <= cyc - RowDepth) begin
+            void'(sched_back_recent[c][v].pop_front());
+            sched_back_old[c][v]++;
+          end
+        end
+      end
+
+      // Row flit against the packet in progress
+      if (row.valid) begin
+        int col;
+        int vc;
+        col = int'(row.side.out_col);
+        vc  = int'(row.side.out_vc);
+        if (sched_col >= 0 && sched_open[sched_col][sched_vc] &&
+            (col != sched_col || vc != sched_vc)) begin
+          if (sched_credit(sched_col, sched_vc))
+            model.error($sformatf(
+                        "row bus left an open packet of queue vc %0d col %0d for queue vc %0d col %0d while it had a row credit",
+                        sched_vc, sched_col, vc, col));
+          else sched_left_dry++;
+        end
+        if (row.side.first && sched_open[col][vc])
+          model.error($sformatf("row bus: header on queue vc %0d col %0d with a packet open", vc, col));
+        sched_sent[col][vc]++;
+        sched_pending[col][vc]--;
+        sched_open[col][vc] = !row.side.last;
+        sched_col = col;
+        sched_vc = vc;
+        sched_flits++;
+      end else if (sched_col >= 0 && sched_open[sched_col][sched_vc]) begin
+        if (sched_credit(sched_col, sched_vc) && int'(occupancy) < YieldOccupancy)
+          model.error($sformatf(
+                      "row bus idle in an open packet of queue vc %0d col %0d that had a row credit",
+                      sched_vc, sched_col));
+        else sched_gaps_dry++;
+      end
+
+      // Released packets by queue
+      if (rel.valid) sched_pending[rel.desc.out_col][rel.desc.out_vc] += int'(rel.desc.len);
+      busy_queues = 0;
+      for (int c = 0; c < int'(NumCols); c++)
+        for (int v = 0; v < NumVcs; v++) if (sched_pending[c][v] > 0) busy_queues++;
+      if (busy_queues >= 2) sched_overlap++;
     end
   end
 
@@ -2022,6 +2125,68 @@ module tb_ibuf #(
     final_checks("open_long");
   endtask
 
+  // PACKET-GRANULAR INPUT SCHEDULER
+  // Two flows of one input to two columns on one output VC, so the row bus could interleave
+  // them flit by flit. First both queues fill behind held row credits and drain with credits
+  // to spare. Then column 0 is contested, as if another input of its row held its column
+  // channel, and returns each row credit late, so its queue runs dry and the scheduler must
+  // move to column 1 and come back.
+  localparam logic [19:0] SchedDest = 20'h00200;
+  localparam int SchedVc = 3;
+
+  task automatic sched_flows(int a, int b, int count);
+    for (int n = 0; n < count; n++) begin
+      enqueue(spec(a, SchedDest, 9));
+      enqueue(spec(b, SchedDest + 1, (n % 3 == 2) ? 5 : 9));
+    end
+  endtask
+
+  task automatic test_packet_sched();
+    int a;
+    int b;
+    int waited;
+    int overlap_ample;
+    int flits_ample;
+    start_test(default_cfg());
+    a = legal_vc(0);
+    b = legal_vc(1);
+    set_route(SchedDest, 1'b1, 0, 0, SchedVc, CauseNone);
+    set_route(SchedDest + 1, 1'b1, 1, 1, SchedVc, CauseNone);
+    sched_clear();
+    sched_watch = 1'b1;
+
+    // Backlog in both queues, then row credits to spare
+    row_hold = 1'b1;
+    sched_flows(a, b, 8);
+    waited = 0;
+    while ((queued_flits() != 0 || model.released_pkts < 16) && waited++ < 2000) @(posedge clk);
+    row_hold = 1'b0;
+    wait_quiet(3000, "packet_sched ample");
+    overlap_ample = sched_overlap;
+    flits_ample = sched_flits;
+    if (sched_overlap < 100)
+      model.error($sformatf("packet_sched ample: only %0d cycles with two queues released",
+                            sched_overlap));
+
+    // Column 0 contested
+    row_slow[0] = 24;
+    sched_flows(a, b, 10);
+    wait_quiet(6000, "packet_sched contested");
+    row_slow[0] = 0;
+    if (sched_left_dry == 0)
+      model.error("packet_sched contested: the scheduler never left a queue without row credit");
+    if (sched_overlap - overlap_ample < 100)
+      model.error($sformatf("packet_sched contested: only %0d cycles with two queues released",
+                            sched_overlap - overlap_ample));
+    metrics.push_back($sformatf(
+                      "METRIC packet_sched flits=%0d ample_flits=%0d overlap_cycles=%0d left_dry=%0d gaps_dry=%0d",
+                      sched_flits, flits_ample, sched_overlap, sched_left_dry, sched_gaps_dry));
+    sched_watch = 1'b0;
+    expect_released(36);
+    expect_only();
+    final_checks("packet_sched");
+  endtask
+
   // ZERO-LOAD TIMING
   task automatic test_latency();
     longint t0;
@@ -2344,6 +2509,7 @@ module tb_ibuf #(
       "overrun_discard":  test_overrun_discard();
       "random":           test_random(1'b0);
       "open_long":        test_open_long();
+      "packet_sched":     test_packet_sched();
       default:            model.error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

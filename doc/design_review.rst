@@ -39,8 +39,9 @@ case yet, the column says so.
      - Router tests ``link_down`` (radix 4 and 16) and ``port_reset`` (radix
        4, port reset with the neighbor's link up and a packet half sent),
        both builds, and input buffer tests ``link_down``,
-       ``link_down_closed`` and ``random_sessions``. No test yet loses a
-       flit inside the link after its credit was taken
+       ``link_down_closed`` and ``random_sessions``. Router test
+       ``link_loss`` (radix 4) loses a flit inside the link each way after
+       its credit was taken, then takes the link down and up
    * - DR-2
      - Drain stops in the middle of a packet. A credit returns after the
        header and two flits of a 9-flit packet were discarded, drain ends, and
@@ -53,8 +54,9 @@ case yet, the column says so.
      - Switch and output test ``stuck_output`` (the neighbor resumes in
        mid-drain with 9-flit packets) and router test ``stuck_resume``. The
        input buffer test ``link_down`` checks that ``ready_o`` stays low while
-       the output's tx discard flag is set. No test yet checks that a port
-       reset cleared in the middle of a discard waits for its tail
+       the output's tx discard flag is set. Router test
+       ``port_reset_discard`` (radix 4) clears port reset while the tx
+       discards a backlog on every VC
    * - DR-3
      - A 10-flit packet with last on the tenth flit passes the checker, and
        the payload of a packet with a bad header check is counted again as

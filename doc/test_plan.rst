@@ -271,6 +271,26 @@ on seed 1.
      - An input that holds packets for a stopped output goes through port
        reset. ``ready_o`` must stay low until those packets have left, and
        the port then comes back with a full advertisement.
+   * - ``port_reset_discard``
+     - radix 4 only
+     - The case of design review DR-2 at port reset, three rounds. One
+       output's neighbor stops returning credits while the other inputs send
+       it 9-flit packets on every VC, with its watchdog off. Port reset is
+       set and cleared 0 to 20 cycles later, while the tx is still discarding
+       that backlog. ``COUNT_CAUSE[17]`` must not rise after ``ready_o`` has
+       risen, the link must come back, and the rest of the backlog must leave
+       whole. In each stream the packets not delivered must be one run, equal
+       to the count, and in some round a stream must resume after its run.
+   * - ``link_loss``
+     - radix 4 only
+     - The case of design review DR-1, three rounds. A port's link loses a
+       middle flit of a packet from its upstream, which then holds the rest,
+       and the tail of a packet to its sink. The link goes down within the
+       open-packet timeout and comes back, and full load follows on every
+       port. After the drain every credit must be home on every VC at both
+       ends. 24 back-to-back 9-flit packets on one VC must cross
+       ``rx_flit_i`` of the port in 216 cycles, and leave at its
+       ``tx_flit_o`` no slower than before the outages.
    * - ``link_flap``
      - radix 4 only
      - Full load on all ports for six rounds. One port's link goes down, and

@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tlm/okr_tlm_pkg.sv
 dv/tlm/okr_sb_pkg.sv
 dv/bfm/okr_bfm_pkg.sv

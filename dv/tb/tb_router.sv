@@ -131,10 +131,29 @@ module tb_router #(
   // LINK MODELS
   logic [NumPorts-1:0] link_cut;  // link_up_i held low a cycle before the link layer drops it
 
+  // A flit lost inside the link after its sender took the credit. The flit whose data matches
+  // never reaches the far end.
+  bit   [NumPorts-1:0] lose_rx_armed = '0;
+  bit   [NumPorts-1:0] lose_tx_armed = '0;
+  bit   [   FlitW-1:0] lose_rx_data  [NumPorts];
+  bit   [   FlitW-1:0] lose_tx_data  [NumPorts];
+  int unsigned         lose_rx_hits  [NumPorts];
+  int unsigned         lose_tx_hits  [NumPorts];
+  logic [NumPorts-1:0] rx_lost;
+  logic [NumPorts-1:0] tx_lost;
+
+  always @(negedge clk) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (rx_lost[p]) lose_rx_hits[p]++;
+      if (tx_lost[p] && link_up[p]) lose_tx_hits[p]++;
+    end
+  end
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     link_flit_t   port_rx_flit;
     link_credit_t port_tx_credit;
     logic         port_link_up;
+    link_flit_t   port_tx_seen;
 
     okr_rx_bfm #(
         .Port(p)
@@ -154,14 +173,18 @@ module tb_router #(
         .clk_i      (clk),
         .rst_ni     (rst_n),
         .cycle_i    (cycle),
-        .tx_flit_i  (tx_flit[p]),
+        .tx_flit_i  (port_tx_seen),
         .tx_credit_o(port_tx_credit),
         .link_up_i  (link_up[p])
     );
 
-    assign rx_flit[p]   = port_rx_flit;
+    assign rx_lost[p] = lose_rx_armed[p] && port_rx_flit.valid &&
+        port_rx_flit.data == lose_rx_data[p];
+    assign tx_lost[p] = lose_tx_armed[p] && tx_flit[p].valid && tx_flit[p].data == lose_tx_data[p];
+    assign rx_flit[p] = rx_lost[p] ? '0 : port_rx_flit;
+    assign port_tx_seen = tx_lost[p] ? '0 : tx_flit[p];
     assign tx_credit[p] = port_tx_credit;
-    assign link_up[p]   = port_link_up && !link_cut[p];
+    assign link_up[p] = port_link_up && !link_cut[p];
   end
 
   // APB MASTER
@@ -4937,6 +4960,8 @@ module tb_router #(
       drain_and_check();
     endtask
 
+`include "tb_router_link_tests.svh"
+
   endclass
 
   // MAIN
@@ -5004,6 +5029,8 @@ module tb_router #(
       "downstream_residue": tests.test_downstream_residue();
       "credit_round_trip": tests.test_credit_round_trip();
       "wdog_neighbor": tests.test_wdog_neighbor();
+      "port_reset_discard": tests.test_port_reset_discard();
+      "link_loss": tests.test_link_loss();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -273,14 +273,16 @@ on seed 1.
        the port then comes back with a full advertisement.
    * - ``port_reset_discard``
      - radix 4 only
-     - The case of design review DR-2 at port reset, three rounds. One
+     - The case of design review DR-2 at port reset, six rounds. One
        output's neighbor stops returning credits while the other inputs send
        it 9-flit packets on every VC, with its watchdog off. Port reset is
-       set and cleared 0 to 20 cycles later, while the tx is still discarding
-       that backlog. ``COUNT_CAUSE[17]`` must not rise after ``ready_o`` has
-       risen, the link must come back, and the rest of the backlog must leave
-       whole. In each stream the packets not delivered must be one run, equal
-       to the count, and in some round a stream must resume after its run.
+       set, and the write that clears it is issued 0 to 17 cycles after the
+       set has completed, later in each round, while the tx is still
+       discarding that backlog. ``COUNT_CAUSE[17]`` must not rise after
+       ``ready_o`` has risen, the link must come back, and the rest of the
+       backlog must leave whole. In each stream the packets not delivered
+       must be one run, in all equal to the count, and in some round a
+       stream must resume after its run.
    * - ``link_loss``
      - radix 4 only
      - The case of design review DR-1, three rounds. A port's link loses a

@@ -275,7 +275,7 @@ on seed 1.
      - radix 4 only
      - The case of design review DR-2 at port reset, six rounds. One
        output's neighbor stops returning credits while the other inputs send
-       it 9-flit packets on every VC, with its watchdog off. Port reset is
+       it 9-flit packets on random VCs, with its watchdog off. Port reset is
        set, and the write that clears it is issued 0 to 17 cycles after the
        set has completed, later in each round, while the tx is still
        discarding that backlog. ``COUNT_CAUSE[17]`` must not rise after
@@ -290,9 +290,9 @@ on seed 1.
        and the tail of a packet to its sink. The link goes down within the
        open-packet timeout and comes back, and full load follows on every
        port. After the drain every credit must be home on every VC at both
-       ends. 24 back-to-back 9-flit packets on one VC must cross
-       ``rx_flit_i`` of the port in 216 cycles, and leave at its
-       ``tx_flit_o`` no slower than before the outages.
+       ends. On one VC, 24 back-to-back 9-flit packets into the port must
+       cross its ``rx_flit_i`` in 216 cycles, and 24 from another input must
+       leave its ``tx_flit_o`` no slower than before the outages.
    * - ``link_flap``
      - radix 4 only
      - Full load on all ports for six rounds. One port's link goes down, and

@@ -1,6 +1,6 @@
     // PORT RESET CLEARED IN MID-DISCARD
     // The victim's neighbor stops returning credits, so packets for the victim back up behind
-    // its output on every VC. Port reset then discards them whole at the tx, and it is cleared
+    // its output on several VCs. Port reset then discards them whole at the tx, and it is cleared
     // while that backlog is still passing, so discards begun in port reset are under way. Each
     // must run to its packet's tail, ready_o may rise only after the last of them, and the rest
     // of the backlog must then leave whole in the next session.

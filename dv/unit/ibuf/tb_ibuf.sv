@@ -564,56 +564,53 @@ module tb_ibuf #(
   // are full.
   localparam int YieldOccupancy = 3 * Slots / 4;
 
-  bit     sched_watch = 1'b0;
-  longint sched_sent       [MaxCols] [NumVcs];
-  longint sched_back_old   [MaxCols] [NumVcs];
-  longint sched_back_recent[MaxCols] [NumVcs] [$];
-  int     sched_pending    [MaxCols] [NumVcs];  // released flits not yet on the row bus
-  bit     sched_open       [MaxCols] [NumVcs];
-  int     sched_col;
-  int     sched_vc;
-  int     sched_overlap;  // cycles with released flits in two or more queues
-  int     sched_left_dry;  // packets left while their queue had no row credit
-  int     sched_gaps_dry;  // cycles without a flit of an open packet whose queue had no credit
-  int     sched_flits;
-  int     sched_cycles;
+  bit     bus_watch = 1'b0;
+  longint bus_sent       [MaxCols] [NumVcs];
+  longint bus_back_old   [MaxCols] [NumVcs];
+  longint bus_back_recent[MaxCols] [NumVcs] [$];
+  int     bus_pending    [MaxCols] [NumVcs];  // released flits not yet on the row bus
+  bit     bus_open       [MaxCols] [NumVcs];
+  int     bus_col;
+  int     bus_vc;
+  int     bus_overlap;  // cycles with released flits in two or more queues
+  int     bus_left_dry;  // packets left while their queue had no row credit
+  int     bus_gaps_dry;  // cycles without a flit of an open packet whose queue had no credit
+  int     bus_flits;
 
-  function automatic void sched_clear();
+  function automatic void bus_clear();
     for (int c = 0; c < MaxCols; c++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        sched_sent[c][v] = 0;
-        sched_back_old[c][v] = 0;
-        sched_back_recent[c][v].delete();
-        sched_pending[c][v] = 0;
-        sched_open[c][v] = 1'b0;
+        bus_sent[c][v] = 0;
+        bus_back_old[c][v] = 0;
+        bus_back_recent[c][v].delete();
+        bus_pending[c][v] = 0;
+        bus_open[c][v] = 1'b0;
       end
     end
-    sched_col = -1;
-    sched_vc = 0;
-    sched_overlap = 0;
-    sched_left_dry = 0;
-    sched_gaps_dry = 0;
-    sched_flits = 0;
-    sched_cycles = 0;
+    bus_col = -1;
+    bus_vc = 0;
+    bus_overlap = 0;
+    bus_left_dry = 0;
+    bus_gaps_dry = 0;
+    bus_flits = 0;
   endfunction
 
-  function automatic bit sched_credit(int col, int vc);
-    return sched_sent[col][vc] - sched_back_old[col][vc] < RowDepth;
+  function automatic bit bus_credit(int col, int vc);
+    return bus_sent[col][vc] - bus_back_old[col][vc] < RowDepth;
   endfunction
 
   always @(negedge clk) begin
-    if (rst_n && running && sched_watch) begin
+    if (rst_n && running && bus_watch) begin
       int busy_queues;
-      sched_cycles++;
 
       // Row credit returns, aged by the loop budget
       for (int c = 0; c < int'(NumCols); c++) begin
-        if (row_credit[c].valid) sched_back_recent[c][row_credit[c].vc].push_back(cyc);
+        if (row_credit[c].valid) bus_back_recent[c][row_credit[c].vc].push_back(cyc);
         for (int v = 0; v < NumVcs; v++) begin
-          while (sched_back_recent[c][v].size() != 0 &&
-                 sched_back_recent[c][v][0] <= cyc - RowDepth) begin
-            void'(sched_back_recent[c][v].pop_front());
-            sched_back_old[c][v]++;
+          while (bus_back_recent[c][v].size() != 0 &&
+                 bus_back_recent[c][v][0] <= cyc - RowDepth) begin
+            void'(bus_back_recent[c][v].pop_front());
+            bus_back_old[c][v]++;
           end
         end
       end
@@ -624,36 +621,36 @@ module tb_ibuf #(
         int vc;
         col = int'(row.side.out_col);
         vc  = int'(row.side.out_vc);
-        if (sched_col >= 0 && sched_open[sched_col][sched_vc] &&
-            (col != sched_col || vc != sched_vc)) begin
-          if (sched_credit(sched_col, sched_vc))
+        if (bus_col >= 0 && bus_open[bus_col][bus_vc] &&
+            (col != bus_col || vc != bus_vc)) begin
+          if (bus_credit(bus_col, bus_vc))
             model.error($sformatf(
                         "row bus left an open packet of queue vc %0d col %0d for queue vc %0d col %0d while it had a row credit",
-                        sched_vc, sched_col, vc, col));
-          else sched_left_dry++;
+                        bus_vc, bus_col, vc, col));
+          else bus_left_dry++;
         end
-        if (row.side.first && sched_open[col][vc])
+        if (row.side.first && bus_open[col][vc])
           model.error($sformatf("row bus: header on queue vc %0d col %0d with a packet open", vc, col));
-        sched_sent[col][vc]++;
-        sched_pending[col][vc]--;
-        sched_open[col][vc] = !row.side.last;
-        sched_col = col;
-        sched_vc = vc;
-        sched_flits++;
-      end else if (sched_col >= 0 && sched_open[sched_col][sched_vc]) begin
-        if (sched_credit(sched_col, sched_vc) && int'(occupancy) < YieldOccupancy)
+        bus_sent[col][vc]++;
+        bus_pending[col][vc]--;
+        bus_open[col][vc] = !row.side.last;
+        bus_col = col;
+        bus_vc = vc;
+        bus_flits++;
+      end else if (bus_col >= 0 && bus_open[bus_col][bus_vc]) begin
+        if (bus_credit(bus_col, bus_vc) && int'(occupancy) < YieldOccupancy)
           model.error($sformatf(
                       "row bus idle in an open packet of queue vc %0d col %0d that had a row credit",
-                      sched_vc, sched_col));
-        else sched_gaps_dry++;
+                      bus_vc, bus_col));
+        else bus_gaps_dry++;
       end
 
       // Released packets by queue
-      if (rel.valid) sched_pending[rel.desc.out_col][rel.desc.out_vc] += int'(rel.desc.len);
+      if (rel.valid) bus_pending[rel.desc.out_col][rel.desc.out_vc] += int'(rel.desc.len);
       busy_queues = 0;
       for (int c = 0; c < int'(NumCols); c++)
-        for (int v = 0; v < NumVcs; v++) if (sched_pending[c][v] > 0) busy_queues++;
-      if (busy_queues >= 2) sched_overlap++;
+        for (int v = 0; v < NumVcs; v++) if (bus_pending[c][v] > 0) busy_queues++;
+      if (busy_queues >= 2) bus_overlap++;
     end
   end
 
@@ -2131,13 +2128,13 @@ module tb_ibuf #(
   // to spare. Then column 0 is contested, as if another input of its row held its column
   // channel, and returns each row credit late, so its queue runs dry and the scheduler must
   // move to column 1 and come back.
-  localparam logic [19:0] SchedDest = 20'h00200;
-  localparam int SchedVc = 3;
+  localparam logic [19:0] FlowDest = 20'h00200;
+  localparam int FlowVc = 3;
 
-  task automatic sched_flows(int a, int b, int count);
+  task automatic two_flows(int a, int b, int count);
     for (int n = 0; n < count; n++) begin
-      enqueue(spec(a, SchedDest, 9));
-      enqueue(spec(b, SchedDest + 1, (n % 3 == 2) ? 5 : 9));
+      enqueue(spec(a, FlowDest, 9));
+      enqueue(spec(b, FlowDest + 1, (n % 3 == 2) ? 5 : 9));
     end
   endtask
 
@@ -2150,38 +2147,38 @@ module tb_ibuf #(
     start_test(default_cfg());
     a = legal_vc(0);
     b = legal_vc(1);
-    set_route(SchedDest, 1'b1, 0, 0, SchedVc, CauseNone);
-    set_route(SchedDest + 1, 1'b1, 1, 1, SchedVc, CauseNone);
-    sched_clear();
-    sched_watch = 1'b1;
+    set_route(FlowDest, 1'b1, 0, 0, FlowVc, CauseNone);
+    set_route(FlowDest + 1, 1'b1, 1, 1, FlowVc, CauseNone);
+    bus_clear();
+    bus_watch = 1'b1;
 
     // Backlog in both queues, then row credits to spare
     row_hold = 1'b1;
-    sched_flows(a, b, 8);
+    two_flows(a, b, 8);
     waited = 0;
     while ((queued_flits() != 0 || model.released_pkts < 16) && waited++ < 2000) @(posedge clk);
     row_hold = 1'b0;
     wait_quiet(3000, "packet_sched ample");
-    overlap_ample = sched_overlap;
-    flits_ample = sched_flits;
-    if (sched_overlap < 100)
+    overlap_ample = bus_overlap;
+    flits_ample = bus_flits;
+    if (bus_overlap < 100)
       model.error($sformatf("packet_sched ample: only %0d cycles with two queues released",
-                            sched_overlap));
+                            bus_overlap));
 
     // Column 0 contested
     row_slow[0] = 24;
-    sched_flows(a, b, 10);
+    two_flows(a, b, 10);
     wait_quiet(6000, "packet_sched contested");
     row_slow[0] = 0;
-    if (sched_left_dry == 0)
+    if (bus_left_dry == 0)
       model.error("packet_sched contested: the scheduler never left a queue without row credit");
-    if (sched_overlap - overlap_ample < 100)
+    if (bus_overlap - overlap_ample < 100)
       model.error($sformatf("packet_sched contested: only %0d cycles with two queues released",
-                            sched_overlap - overlap_ample));
+                            bus_overlap - overlap_ample));
     metrics.push_back($sformatf(
                       "METRIC packet_sched flits=%0d ample_flits=%0d overlap_cycles=%0d left_dry=%0d gaps_dry=%0d",
-                      sched_flits, flits_ample, sched_overlap, sched_left_dry, sched_gaps_dry));
-    sched_watch = 1'b0;
+                      bus_flits, flits_ample, bus_overlap, bus_left_dry, bus_gaps_dry));
+    bus_watch = 1'b0;
     expect_released(36);
     expect_only();
     final_checks("packet_sched");

@@ -271,6 +271,28 @@ on seed 1.
      - An input that holds packets for a stopped output goes through port
        reset. ``ready_o`` must stay low until those packets have left, and
        the port then comes back with a full advertisement.
+   * - ``port_reset_discard``
+     - radix 4 only
+     - The case of design review DR-2 at port reset, six rounds. One
+       output's neighbor stops returning credits while the other inputs send
+       it 9-flit packets on random VCs, with its watchdog off. Port reset is
+       set, and the write that clears it is issued 0 to 17 cycles after the
+       set has completed, later in each round, while the tx is still
+       discarding that backlog. ``COUNT_CAUSE[17]`` must not rise after
+       ``ready_o`` has risen, the link must come back, and the rest of the
+       backlog must leave whole. In each stream the packets not delivered
+       must be one run, in all equal to the count, and in some round a
+       stream must resume after its run.
+   * - ``link_loss``
+     - radix 4 only
+     - The case of design review DR-1, three rounds. A port's link loses a
+       middle flit of a packet from its upstream, which then holds the rest,
+       and the tail of a packet to its sink. The link goes down within the
+       open-packet timeout and comes back, and full load follows on every
+       port. After the drain every credit must be home on every VC at both
+       ends. On one VC, 24 back-to-back 9-flit packets into the port must
+       cross its ``rx_flit_i`` in 216 cycles, and 24 from another input must
+       leave its ``tx_flit_o`` no slower than before the outages.
    * - ``link_flap``
      - radix 4 only
      - Full load on all ports for six rounds. One port's link goes down, and
@@ -606,6 +628,17 @@ test runs in both builds on seed 1.
      - ``OPEN_TIMEOUT`` at 0 and packets held open for 700 to 2,100 cycles.
        A header 512 or more cycles old must leave with a stamp in the old
        range, and any other with its true age.
+   * - ``packet_sched``
+     - The case of design review DR-9. One input sends 9-flit and 5-flit
+       packets to two columns on one output VC, first behind held row credits
+       that are then returned after a cycle, then with the credits of column
+       0 returned 24 cycles late. The row bus may leave an open packet, or
+       go idle in it, only while its queue has no row credit. A queue counts
+       as having one while it has a credit even without the returns of the
+       last 8 cycles, the length of the row credit loop, and an idle cycle is
+       also allowed while the buffer holds 192 slots or more, where a read can
+       yield to a write. Each phase must hold released packets in both queues
+       for at least 100 cycles, and the second must leave a dry queue.
 
 Route unit tests
 ----------------

@@ -377,6 +377,7 @@ module tb_ibuf #(
   row_slot_t row_q[MaxCols][$];
   bit [MaxCols-1:0] row_block = '0;
   bit row_hold = 1'b0;  // every column stalled, beside row_block
+  int row_slow[MaxCols] = '{default: 0};  // extra return delay of a contested column
   int row_delay_min = 1;
   int row_delay_max = 1;
   vc_credit_t [MaxCols-1:0] row_credit_drv;
@@ -536,6 +537,8 @@ module tb_ibuf #(
                                               +
                                               row_delay_min
                                               +
+                                              row_slow[row.side.out_col]
+                                              +
                                               below
                                               (
                                                   row_delay_max - row_delay_min + 1
@@ -551,6 +554,103 @@ module tb_ibuf #(
       take_credit(rx_credit);
       while (model.rogue_credits.size() != 0) up_used[model.rogue_credits.pop_front()]++;
       if (model.errors != 0) finish_test();
+    end
+  end
+
+  // INPUT SCHEDULER WATCH
+  // Row credits per queue as seen at the pins. A queue counts as having a credit when it has one
+  // even without the returns of the last RowDepth cycles, because the row credit loop is no
+  // longer than the per-VC depth. A read can only yield to a write when the three other banks
+  // are full.
+  localparam int YieldOccupancy = 3 * Slots / 4;
+
+  bit     bus_watch = 1'b0;
+  longint bus_sent       [MaxCols] [NumVcs];
+  longint bus_back_old   [MaxCols] [NumVcs];
+  longint bus_back_recent[MaxCols] [NumVcs] [$];
+  int     bus_pending    [MaxCols] [NumVcs];  // released flits not yet on the row bus
+  bit     bus_open       [MaxCols] [NumVcs];
+  int     bus_col;
+  int     bus_vc;
+  int     bus_overlap;  // cycles with released flits in two or more queues
+  int     bus_left_dry;  // packets left while their queue had no row credit
+  int     bus_gaps_dry;  // cycles without a flit of an open packet whose queue had no credit
+  int     bus_flits;
+
+  function automatic void bus_clear();
+    for (int c = 0; c < MaxCols; c++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        bus_sent[c][v] = 0;
+        bus_back_old[c][v] = 0;
+        bus_back_recent[c][v].delete();
+        bus_pending[c][v] = 0;
+        bus_open[c][v] = 1'b0;
+      end
+    end
+    bus_col = -1;
+    bus_vc = 0;
+    bus_overlap = 0;
+    bus_left_dry = 0;
+    bus_gaps_dry = 0;
+    bus_flits = 0;
+  endfunction
+
+  function automatic bit bus_credit(int col, int vc);
+    return bus_sent[col][vc] - bus_back_old[col][vc] < RowDepth;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && running && bus_watch) begin
+      int busy_queues;
+
+      // Row credit returns, aged by the loop budget
+      for (int c = 0; c < int'(NumCols); c++) begin
+        if (row_credit[c].valid) bus_back_recent[c][row_credit[c].vc].push_back(cyc);
+        for (int v = 0; v < NumVcs; v++) begin
+          while (bus_back_recent[c][v].size() != 0 &&
+                 bus_back_recent[c][v][0] <= cyc - RowDepth) begin
+            void'(bus_back_recent[c][v].pop_front());
+            bus_back_old[c][v]++;
+          end
+        end
+      end
+
+      // Row flit against the packet in progress
+      if (row.valid) begin
+        int col;
+        int vc;
+        col = int'(row.side.out_col);
+        vc  = int'(row.side.out_vc);
+        if (bus_col >= 0 && bus_open[bus_col][bus_vc] &&
+            (col != bus_col || vc != bus_vc)) begin
+          if (bus_credit(bus_col, bus_vc))
+            model.error($sformatf(
+                        "row bus left an open packet of queue vc %0d col %0d for queue vc %0d col %0d while it had a row credit",
+                        bus_vc, bus_col, vc, col));
+          else bus_left_dry++;
+        end
+        if (row.side.first && bus_open[col][vc])
+          model.error($sformatf("row bus: header on queue vc %0d col %0d with a packet open", vc, col));
+        bus_sent[col][vc]++;
+        bus_pending[col][vc]--;
+        bus_open[col][vc] = !row.side.last;
+        bus_col = col;
+        bus_vc = vc;
+        bus_flits++;
+      end else if (bus_col >= 0 && bus_open[bus_col][bus_vc]) begin
+        if (bus_credit(bus_col, bus_vc) && int'(occupancy) < YieldOccupancy)
+          model.error($sformatf(
+                      "row bus idle in an open packet of queue vc %0d col %0d that had a row credit",
+                      bus_vc, bus_col));
+        else bus_gaps_dry++;
+      end
+
+      // Released packets by queue
+      if (rel.valid) bus_pending[rel.desc.out_col][rel.desc.out_vc] += int'(rel.desc.len);
+      busy_queues = 0;
+      for (int c = 0; c < int'(NumCols); c++)
+        for (int v = 0; v < NumVcs; v++) if (bus_pending[c][v] > 0) busy_queues++;
+      if (busy_queues >= 2) bus_overlap++;
     end
   end
 
@@ -2022,6 +2122,68 @@ module tb_ibuf #(
     final_checks("open_long");
   endtask
 
+  // PACKET-GRANULAR INPUT SCHEDULER
+  // Two flows of one input to two columns on one output VC, so the row bus could interleave
+  // them flit by flit. First both queues fill behind held row credits and drain with credits
+  // to spare. Then column 0 is contested, as if another input of its row held its column
+  // channel, and returns each row credit late, so its queue runs dry and the scheduler must
+  // move to column 1 and come back.
+  localparam logic [19:0] FlowDest = 20'h00200;
+  localparam int FlowVc = 3;
+
+  task automatic two_flows(int a, int b, int count);
+    for (int n = 0; n < count; n++) begin
+      enqueue(spec(a, FlowDest, 9));
+      enqueue(spec(b, FlowDest + 1, (n % 3 == 2) ? 5 : 9));
+    end
+  endtask
+
+  task automatic test_packet_sched();
+    int a;
+    int b;
+    int waited;
+    int overlap_ample;
+    int flits_ample;
+    start_test(default_cfg());
+    a = legal_vc(0);
+    b = legal_vc(1);
+    set_route(FlowDest, 1'b1, 0, 0, FlowVc, CauseNone);
+    set_route(FlowDest + 1, 1'b1, 1, 1, FlowVc, CauseNone);
+    bus_clear();
+    bus_watch = 1'b1;
+
+    // Backlog in both queues, then row credits to spare
+    row_hold = 1'b1;
+    two_flows(a, b, 8);
+    waited = 0;
+    while ((queued_flits() != 0 || model.released_pkts < 16) && waited++ < 2000) @(posedge clk);
+    row_hold = 1'b0;
+    wait_quiet(3000, "packet_sched ample");
+    overlap_ample = bus_overlap;
+    flits_ample = bus_flits;
+    if (bus_overlap < 100)
+      model.error($sformatf("packet_sched ample: only %0d cycles with two queues released",
+                            bus_overlap));
+
+    // Column 0 contested
+    row_slow[0] = 24;
+    two_flows(a, b, 10);
+    wait_quiet(6000, "packet_sched contested");
+    row_slow[0] = 0;
+    if (bus_left_dry == 0)
+      model.error("packet_sched contested: the scheduler never left a queue without row credit");
+    if (bus_overlap - overlap_ample < 100)
+      model.error($sformatf("packet_sched contested: only %0d cycles with two queues released",
+                            bus_overlap - overlap_ample));
+    metrics.push_back($sformatf(
+                      "METRIC packet_sched flits=%0d ample_flits=%0d overlap_cycles=%0d left_dry=%0d gaps_dry=%0d",
+                      bus_flits, flits_ample, bus_overlap, bus_left_dry, bus_gaps_dry));
+    bus_watch = 1'b0;
+    expect_released(36);
+    expect_only();
+    final_checks("packet_sched");
+  endtask
+
   // ZERO-LOAD TIMING
   task automatic test_latency();
     longint t0;
@@ -2344,6 +2506,7 @@ module tb_ibuf #(
       "overrun_discard":  test_overrun_discard();
       "random":           test_random(1'b0);
       "open_long":        test_open_long();
+      "packet_sched":     test_packet_sched();
       default:            model.error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

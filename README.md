@@ -255,6 +255,10 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   builds and good packets were discarded, as the watchdog specifies. The
   test polls `STATUS` one port at a time, so a drain that discards nothing
   and ends within a polling round can be missed.
+- `port_reset_discard` sees that `ready_o` waits for a tx discard's tail
+  only indirectly (no tx port reset count after `ready_o` rises), because
+  the pins never show when a tail is discarded. `link_loss` loses an
+  outbound flit only at a tail, never in the middle of a packet.
 - In the dragonfly build a packet whose input VC's class bit differs from
   its header's `mclass` leaves on a VC of its `mclass`, and the mismatch is
   neither discarded nor counted. A bad neighbor can so move packets between

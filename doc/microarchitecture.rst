@@ -317,6 +317,29 @@ each (output row, VC) to one row buffer from header to tail. The lock passes
 to the next packet in the cycle the tail is granted, and a header may follow
 its own row buffer's tail with no gap.
 
+A free lock goes to whichever header wins allocation in that cycle. A header
+that waits on a lock is not eligible, so it gets one chance per tail, and its
+own row buffer may spend that cycle on another VC. Without a further rule a
+header could lose every handover to younger packets of its row. We therefore
+keep the lock for a waiter once ages no longer decide:
+
+* A waiter is a header of saturated age whose (output row, VC) lock is held
+  by another row buffer. The waiters are found each cycle from the heads and
+  the lock registers.
+* When a tail is granted and the lock has waiters, the lock goes to the first
+  waiter after the owner in round-robin order instead of being freed.
+* A header that has been handed a lock ranks as a lock holder in its row
+  buffer, so it is not held back by the bodies of another VC.
+
+A waiter is passed over by at most one packet of every other row buffer,
+counting the holder, as long as those packets take the lock. A 1-flit packet
+never takes it, so the waiter's header stays eligible meanwhile and the
+subswitch allocator bound covers it. Below saturated age the lock is taken by
+age as before, and while no header waits the owner's next header still
+follows its tail with no gap. The waiter pick reads registered lock state and the heads only, so
+the head-to-grant path is unchanged and the lock owner register gains one
+2:1 mux level behind the grant.
+
 Allocation is separable and input first. Each row buffer picks one eligible
 VC by age, with lock ownership breaking ties and round robin after that. Each
 column channel then picks one row buffer by age and round robin. Credits and
@@ -460,6 +483,11 @@ starve it.
      - (16 + 2 * ``NumVcs`` - 1) * ``NumCols`` cycles: 62 at radix 4, 124 at
        radix 16 and 248 at radix 64
      - ``okr_sw_alloc`` ``grant_bound_a``, and ``make formal`` at radix 4
+   * - Column VC lock, per header of saturated age that waits on a lock held
+       by another row buffer
+     - ``NumCols`` - 1 tails on its column VC (1 at radix 4, 3 at radix 16
+       and 7 at radix 64), the last of which hands it the lock
+     - ``okr_sw_alloc`` ``lock_wait_bound_a``
    * - Output VC claim, per column buffer with a packet start at its head
      - ``NumRows`` cycles in which the VC can take a claim
      - ``okr_rr_arb`` ``pass_bound_a``
@@ -483,6 +511,13 @@ starve it.
    * - Discard read, per VC of one column buffer
      - 2 * ``NumVcs`` cycles
      - ``okr_output`` ``disc_bound_a``
+
+A header that waits on a lock becomes a lock waiter at the latest when its
+age saturates, 511 cycles after its arrival stamp. Once handed the lock it is
+eligible whenever its column VC has a credit, so the subswitch allocator
+bound applies from there. The lock bound counts packets rather than cycles
+because a holder's body flits wait for column credits, which the output port
+bounds.
 
 The Clos link bound follows from deficit round robin. A VC that keeps asking
 sees at most two turns of each other class and one grant of the other VC of its

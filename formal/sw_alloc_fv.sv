@@ -206,17 +206,27 @@ module okr_sw_alloc_fv
     end
   end
 
+  // A tail can hand the lock to a waiting header, which then holds it before its grant.
+  function automatic logic lock_passed_ok(int r, int v);
+    logic [ColW-1:0] owner;
+    owner = u_dut.lock_owner_q[r][v];
+    return 32'(owner) < NumCols && !in_packet_q[owner][v] && held_valid_q[owner][v]
+        && held_side_q[owner][v].first
+        && held_side_q[owner][v].out_row[RowSelW-1:0] == RowSelW'(r);
+  endfunction
+
   always_comb begin
     for (int r = 0; r < NumRows; r++) begin
       for (int v = 0; v < NumVcs; v++) begin
         credit_match[r][v] = (VcDepthW + 1)'(u_dut.credit_count_q[r][v]) + col_held_q[r][v]
             + (VcDepthW + 1)'(credit_q[r].valid && credit_q[r].vc == VcW'(v))
             == (VcDepthW + 1)'(VcDepth);
-        lock_match[r][v] = u_dut.lock_valid_q[r][v] == open_q[r][v]
-            && (!open_q[r][v] || (u_dut.lock_owner_q[r][v] == owner_q[r][v]
-                                  && 32'(owner_q[r][v]) < NumCols
-                                  && in_packet_q[owner_q[r][v]][v]
-                                  && packet_row_q[owner_q[r][v]][v] == RowSelW'(r)));
+        lock_match[r][v] = open_q[r][v]
+            ? (u_dut.lock_valid_q[r][v] && u_dut.lock_owner_q[r][v] == owner_q[r][v]
+               && 32'(owner_q[r][v]) < NumCols
+               && in_packet_q[owner_q[r][v]][v]
+               && packet_row_q[owner_q[r][v]][v] == RowSelW'(r))
+            : (!u_dut.lock_valid_q[r][v] || lock_passed_ok(r, v));
       end
     end
     for (int b = 0; b < NumCols; b++) begin

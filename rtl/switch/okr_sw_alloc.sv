@@ -59,6 +59,8 @@ module okr_sw_alloc
   logic [NumCols-1:0][NumVcs-1:0] urgent;
   logic [NumCols-1:0][NumVcs-1:0] holds_lock;
   logic [NumCols-1:0][NumVcs-1:0] lock_mine;
+  logic [NumCols-1:0][NumVcs-1:0] saturated;
+  logic [NumCols-1:0][NumVcs-1:0] lock_wait;  // saturated header behind another buffer's lock
 
   always_comb begin
     for (int b = 0; b < NumCols; b++) begin
@@ -76,8 +78,12 @@ module okr_sw_alloc
         end
         eligible[b][v] = head_valid_i[b][v] && credit_ok && lock_ok;
 
+        saturated[b][v] = head_key_i[b][v] == '1;
+        lock_wait[b][v] = head_valid_i[b][v] && head_side_i[b][v].first && saturated[b][v]
+            && lock_valid_q[row][v] && !lock_mine[b][v];
+
         urgent[b][v] = (wait_q[b][v] == WaitW'(UrgentWait));
-        holds_lock[b][v] = !head_side_i[b][v].first;
+        holds_lock[b][v] = lock_mine[b][v];
       end
     end
   end
@@ -213,9 +219,41 @@ module okr_sw_alloc
     end
   end
 
+  // LOCK WAITERS
+  // A header whose age has saturated no longer wins a free lock by age, and it can miss
+  // every free cycle while its row buffer serves other VCs. So the tail hands the lock to
+  // the first waiting row buffer after the owner, which bounds the wait to one packet of
+  // each other row buffer. The pick uses registered lock state and the heads only, so it
+  // stays off the grant path.
+  logic [NumRows-1:0][NumVcs-1:0][NumCols-1:0] waiter;
+  logic [NumRows-1:0][NumVcs-1:0]              waiter_valid;
+  logic [NumRows-1:0][NumVcs-1:0][   ColW-1:0] next_owner;
+
+  always_comb begin
+    for (int r = 0; r < NumRows; r++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        logic [NumCols-1:0] after_owner;
+        logic [NumCols-1:0] waiter_after;
+        for (int b = 0; b < NumCols; b++) begin
+          waiter[r][v][b] = lock_wait[b][v]
+              && head_side_i[b][v].out_row[RowSelW-1:0] == RowSelW'(r);
+          after_owner[b] = ColW'(b) > lock_owner_q[r][v];
+        end
+        waiter_after = waiter[r][v] & after_owner;
+        waiter_valid[r][v] = |waiter[r][v];
+        next_owner[r][v] = '0;
+        for (int b = NumCols - 1; b >= 0; b--) begin
+          if (waiter_after != '0 ? waiter_after[b] : waiter[r][v][b]) begin
+            next_owner[r][v] = ColW'(b);
+          end
+        end
+      end
+    end
+  end
+
   // COLUMN VC LOCKS
-  // The tail's grant clears the lock, so any header, including the next one of the same
-  // row buffer, can take it in the following cycle.
+  // With no waiter the tail's grant clears the lock, so any header, including the next one
+  // of the same row buffer, can take it in the following cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_valid_q <= '0;
@@ -225,7 +263,8 @@ module okr_sw_alloc
         for (int v = 0; v < NumVcs; v++) begin
           if (col_vc_grant[r][v]) begin
             if (col_grant_last[r]) begin
-              lock_valid_q[r][v] <= 1'b0;
+              lock_valid_q[r][v] <= waiter_valid[r][v];
+              lock_owner_q[r][v] <= next_owner[r][v];
             end else if (col_grant_first[r]) begin
               lock_valid_q[r][v] <= 1'b1;
               lock_owner_q[r][v] <= col_grant_src[r];
@@ -276,9 +315,9 @@ module okr_sw_alloc
           credit_return[r][v] && !col_vc_grant[r][v] |-> credit_count_q[r][v] < VcDepthW'(VcDepth))
       `OKR_ASSERT(credit_no_overdraw_a,
                   col_vc_grant[r][v] && !credit_return[r][v] |-> credit_count_q[r][v] != '0)
-      `OKR_ASSERT(lock_owner_grants_a,
-                  col_vc_grant[r][v] && lock_valid_q[r][v]
-                  |-> !col_grant_first[r] && lock_owner_q[r][v] == col_grant_src[r])
+      `OKR_ASSERT(
+          lock_owner_grants_a,
+          col_vc_grant[r][v] && lock_valid_q[r][v] |-> lock_owner_q[r][v] == col_grant_src[r])
       `OKR_ASSERT(lock_free_body_a,
                   col_vc_grant[r][v] && !lock_valid_q[r][v] |-> col_grant_first[r])
     end
@@ -327,6 +366,37 @@ module okr_sw_alloc
   for (genvar b = 0; b < NumCols; b++) begin : gen_bound_checks
     for (genvar v = 0; v < NumVcs; v++) begin : gen_vc
       `OKR_ASSERT(grant_bound_a, lost_q[b][v] < BoundW'(GrantBound))
+    end
+  end
+
+  // LOCK WAIT BOUND
+  // Counts the tails of other row buffers on the column VC while a header waits on its lock.
+  // The last counted tail hands the lock to the header.
+  localparam int unsigned PassW = $clog2(NumCols + 1);
+  logic [NumCols-1:0][NumVcs-1:0][PassW-1:0] lock_passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_passed_q <= '0;
+    end else begin
+      for (int b = 0; b < NumCols; b++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          logic [RowSelW-1:0] row;
+          row = head_side_i[b][v].out_row[RowSelW-1:0];
+          if (!lock_wait[b][v]) begin
+            lock_passed_q[b][v] <= '0;
+          end else if (col_vc_grant[row][v] && col_grant_last[row]
+                       && 32'(lock_passed_q[b][v]) < NumCols) begin
+            lock_passed_q[b][v] <= lock_passed_q[b][v] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NumCols; b++) begin : gen_lock_wait_checks
+    for (genvar v = 0; v < NumVcs; v++) begin : gen_vc
+      `OKR_ASSERT(lock_wait_bound_a, 32'(lock_passed_q[b][v]) < NumCols)
     end
   end
 `endif

@@ -1426,6 +1426,78 @@ module tb_swout #(
     if (busy < 0.95) model.error($sformatf("converged output busy %0.3f, below 0.95", busy));
   endtask
 
+  // LOCK WAIT
+  // A probe header of saturated age waits for a column VC lock that the other inputs of its
+  // row hand among themselves with 9-flit packets, while its own row buffer streams 9-flit
+  // packets on another VC. Each probe may see at most NumCols - 1 headers of other row
+  // buffers take the lock ahead of it. Headers granted in the first cycle of its wait are not
+  // counted, which keeps the count free of the monitor's sampling phase.
+  task automatic test_lock_wait();
+    localparam int ProbeVc = 5;
+    localparam int StreamVc = 2;
+    localparam int Saturated = 600;
+    int       x;
+    int       id;
+    int       source;
+    int       ahead;
+    int       ahead_max;
+    longint   wait_max;
+    int       probes    [$];
+    swout_pkt probe;
+    swout_pkt other;
+    start_test();
+    links_up();
+    x = input_at(1, 1);
+    add_flow(x, 2, StreamVc);
+    set_source(x, len_mask(9), -1, 3, Saturated);
+    for (int c = 0; c < NumCols; c++) begin
+      source = input_at(1, c);
+      if (source == x) continue;
+      add_flow(source, 0, ProbeVc);
+      set_source(source, len_mask(9), -1, 3, Saturated);
+    end
+    wait_cycles(300);
+    for (int n = 0; n < 24; n++) begin
+      wait_cycles(20 + below(40));
+      id = inject(x, 0, ProbeVc, 1 + below(MaxPktFlits), Saturated);
+      wait_delivered(id, 20000, "lock wait");
+      probes.push_back(id);
+    end
+    stop_sources();
+    wait_quiet(20000, "lock wait");
+    final_checks("lock wait");
+
+    ahead_max = 0;
+    wait_max  = 0;
+    foreach (probes[k]) begin
+      probe = model.pkts[probes[k]];
+      ahead = 0;
+      foreach (model.pkts[j]) begin
+        other = model.pkts[j];
+        if (other.source / NumCols != 1 || other.source == x) continue;
+        if (other.out_row != 0 || other.vc != ProbeVc || other.col_cycle < 0) continue;
+        if (other.col_cycle > probe.row_cycle + 3 && other.col_cycle < probe.col_cycle) ahead++;
+      end
+      if (ahead > ahead_max) ahead_max = ahead;
+      if (probe.col_cycle - probe.row_cycle > wait_max)
+        wait_max = probe.col_cycle - probe.row_cycle;
+      if (ahead > NumCols - 1)
+        model.error($sformatf(
+                    "probe packet %0d: %0d headers of other row buffers took its lock first, bound %0d",
+                    probes[k],
+                    ahead,
+                    NumCols - 1
+                    ));
+    end
+    metrics.push_back($sformatf(
+                      "METRIC lock_wait probes=%0d ahead_max=%0d bound=%0d wait_max=%0d",
+                      probes.size(),
+                      ahead_max,
+                      NumCols - 1,
+                      wait_max
+                      ));
+  endtask
+
   // EXCESS CREDIT
   task automatic test_excess_credit();
     int out_row;
@@ -2919,6 +2991,7 @@ module tb_swout #(
       "slow_credit":       test_slow_credit();
       "grant_bound":       test_grant_bound();
       "converge":          test_converge();
+      "lock_wait":         test_lock_wait();
       "excess_credit":     test_excess_credit();
       "tx_link_down":      test_tx_link_down();
       "stuck_output":      test_stuck_output();

@@ -336,9 +336,16 @@ counting the holder, as long as those packets take the lock. A 1-flit packet
 never takes it, so the waiter's header stays eligible meanwhile and the
 subswitch allocator bound covers it. Below saturated age the lock is taken by
 age as before, and while no header waits the owner's next header still
-follows its tail with no gap. The waiter pick reads registered lock state and the heads only, so
-the head-to-grant path is unchanged and the lock owner register gains one
-2:1 mux level behind the grant.
+follows its tail with no gap. The waiter pick reads registered lock state and
+the heads only, so the head-to-grant path is unchanged and the lock owner
+register gains one 2:1 mux level behind the grant.
+
+A handed lock has no flit on its column VC until the new owner's header is
+granted, so that header must not leave any other way. A row buffer head leaves
+only at its grant, and the subswitch has no flush or reset of its own. Port
+reset, link-down and the stuck-output drain act on whole packets before the
+input buffer releases them or after the column buffer, so they never remove a
+row buffer head. The assertion ``handed_head_a`` checks that the header stays.
 
 Allocation is separable and input first. Each row buffer picks one eligible
 VC by age, with lock ownership breaking ties and round robin after that. Each

@@ -399,6 +399,46 @@ module okr_sw_alloc
       `OKR_ASSERT(lock_wait_bound_a, 32'(lock_passed_q[b][v]) < NumCols)
     end
   end
+
+  // HANDED LOCKS
+  // A handed lock has no flit on the column VC yet, so its owner's header must stay at the
+  // head until granted. A head that left without a grant would hang the column VC.
+  logic [NumRows-1:0][NumVcs-1:0] handed_q;
+  logic [NumRows-1:0][NumVcs-1:0] handed_head_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handed_q <= '0;
+    end else begin
+      for (int r = 0; r < NumRows; r++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (col_vc_grant[r][v]) begin
+            handed_q[r][v] <= col_grant_last[r] && waiter_valid[r][v];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NumRows; r++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        logic [ColW-1:0] owner;
+        owner = lock_owner_q[r][v];
+        handed_head_ok[r][v] = 32'(owner) < NumCols && head_valid_i[owner][v]
+            && head_side_i[owner][v].first
+            && head_side_i[owner][v].out_row[RowSelW-1:0] == RowSelW'(r);
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NumRows; r++) begin : gen_handed_checks
+    for (genvar v = 0; v < NumVcs; v++) begin : gen_vc
+      `OKR_ASSERT(handed_head_a, handed_q[r][v] |-> lock_valid_q[r][v] && handed_head_ok[r][v])
+      `OKR_ASSERT(handed_first_a,
+                  col_vc_grant[r][v] && lock_valid_q[r][v] && col_grant_first[r] |-> handed_q[r][v])
+    end
+  end
 `endif
 
 endmodule

@@ -446,5 +446,11 @@ case yet, the column says so.
        In clos4x4 it waited 4,352 cycles while 26 later packets of its row
        took the lock.
      - medium
-     - Not fixed yet. The lock wait needs a bound of its own.
-     - Router test ``converge_vc`` (clos4x4 seed 1, ``xfail``)
+     - A header of saturated age whose lock another row buffer holds is a
+       lock waiter. At a tail the lock goes to the first waiter after the
+       holder in round-robin order, so a waiter sees at most ``NumCols`` - 1
+       tails of other row buffers (assertion ``lock_wait_bound_a``).
+     - Switch and output test ``lock_wait`` (both builds, fails on the old
+       RTL with a probe never delivered), router test ``converge_vc``
+       (clos4x4 seed 1 now waits at most 1,696 cycles against its bound of
+       5,908), ``make formal`` tasks ``sw_alloc:locks`` and ``sw_alloc:bound``

@@ -846,8 +846,10 @@ round-robin stages of the path:
   turns.
 * Each output VC is claimed round robin among the source rows whose column
   buffer has a packet start at its head, one packet per claim.
-* Within a source row, the column VC lock passes at each tail, and the row
-  buffers that tie on age take it round robin.
+* Within a source row, the column VC lock passes at each tail. Once the
+  waiting headers' ages have saturated, the tail hands it to the next row
+  buffer with a header waiting for it, in round-robin order after the
+  holder.
 
 Only the link counts flits, and every stage that chooses between inputs
 grants whole packets, so inputs share an output VC in packets. Over a window
@@ -886,6 +888,11 @@ of each other sender at an age tie, the lock holder, its own previous packet
 and at most 8 packets in the column buffer. Each of these and the packet
 itself can wait behind one packet of every other row at the output VC claim,
 each of at most 9 flits, and each flit waits at most one link turn.
+
+The bound above does not count the wait before the packet's age saturates.
+Until then a header that waits on the lock can miss a handover while its own
+row buffer serves another VC, and only a header of saturated age is handed
+the lock, so that wait can last up to 511 cycles from the header's arrival.
 
 The age of a packet is the time since its header arrived, however late its
 tail comes, so a packet never ranks younger than it is. With

@@ -363,9 +363,9 @@ against the figures stated there:
 ``make test`` runs ``converge_share`` at radix 16 and the other two at radix 4
 and 16, in both builds. ``make accept`` runs ``converge_share`` at radix 64
 on three seeds. Every run reports each input's count and share, so a
-shortfall is seen before the check fails. The ``converge_vc`` line of
-``clos4x4`` seed 1 is marked ``xfail``, because the wait for a column VC lock
-has no bound yet (design review, R5-3).
+shortfall is seen before the check fails. ``converge_vc`` failed in
+``clos4x4`` seed 1 before a header that waits on a column VC lock had a bound
+of its own (design review, R5-3).
 
 Link-down at the tx
 -------------------
@@ -757,6 +757,14 @@ the table says otherwise, a test runs in both builds on seed 1.
        124 cycles while its row buffer streams another VC backdated by up to
        600 cycles, and in the last phase also while the other row buffers
        stream older packets to the probe's row.
+   * - ``lock_wait``
+     - The case of design review R5-3. The other inputs of one row stream
+       9-flit packets of saturated age to one VC of one output, and one
+       input streams another VC while it sends 24 probe packets on the
+       contested VC. At most ``NumCols`` - 1 headers of other row buffers
+       may take the column VC lock between a probe's arrival at its row
+       buffer and its grant, and every probe is delivered within 20,000
+       cycles.
    * - ``converge``
      - All inputs send to one VC of one output for 5,000 cycles. Each input
        gets between half and one and a half of the fair share, no packet

@@ -125,7 +125,7 @@ requirements' figures.
 | Port ready again after a link-down under full load | none set (testbench bound 8 cycles) | 3 cycles after `link_up_i` falls, no good packet lost | `make test` (`link_flap`) |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
-| Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each in a clean `make ci`. M24 is also caught by `make formal` (`col_buf:drain_bound`) | `make mutants` |
+| Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each in a clean `make ci`. M31 is named against `slow_credit` since the lock handover of R5-3, because its old test `line_rate_1` no longer reaches it. M24 is also caught by `make formal` (`col_buf:drain_bound`) | `make mutants` |
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,818 of 2,825) and 98.0% of branches (198 of 202) for the design, every unit at 98.9% of lines and 94.1% of branches or more, 90 of 90 cover points hit, over the 292 radix-4 tests that passed in the `make ci` check of commit 0c04d7d. The 55 radix-16 tests were left out of this figure, because their tile library freed its counters before the data was written (since fixed) | `make coverage` |
 | Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached, see below, in 820 CPU seconds and 219 seconds with six tasks at a time in the `make ci` check of commit 0c04d7d, on 8 cores that also ran a paused layout (load 6 to 10). The longest task took 141 CPU seconds (`rx_credit:pool`). The manual task `inbuf:chains_wide` is left out | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
@@ -210,14 +210,14 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   class reached about 1 packet in 780 (166 of about 128,000 in the
   dragonfly run, which passed), not 1 in 500. The bad-neighbor row comes
   from commit 9981e1c, which injects every class at its drawn rate.
-- A packet that waits for a column VC lock held by another row buffer has no
-  bound: it is not eligible while it waits, so it never turns urgent, and at
-  each handover it has one cycle in which its own row buffer may pick another
-  VC. The router test `converge_vc` (clos4x4 seed 1, marked `xfail`) saw
-  input 13 on VC 5 wait 4,352 cycles against the stated stream bound of
-  4,180 while 26 packets of its row with later headers took that VC. The
-  interface notes (Sharing an output) state that the lock passes round robin
-  among row buffers that tie on age, which the RTL does not guarantee.
+- Design review R5-3 is fixed: a header of saturated age that waits on a
+  column VC lock is handed the lock within `NumCols` - 1 tails. Below
+  saturated age it can still miss handovers for up to 511 cycles from its
+  arrival, which the stream bound of the interface notes (Sharing an
+  output) does not count. The router test `converge_vc` stays within that
+  bound (worst 1,696 against 5,908 cycles in clos4x4 seed 1, and at most
+  1,696 in seeds 1 to 5 of both radix-16 builds), but the bound is not
+  proved for every case.
 - The Clos `hotspot` at radix 64 (4,000 cycles) gave its least-served input
   exactly the testbench's floor of half the fair share, because each input
   sends only about 12 packets in that window. The share over 20,000 cycles is

@@ -406,8 +406,8 @@ package okr_tlm_pkg;
     endfunction
 
     function okr_pred_t predict(int unsigned in_port, int unsigned in_vc, pkt_hdr_t hdr);
-      if (!in_vc_legal(in_port, in_vc)) return pred_drop(CauseBadVc);
       if (hdr.check != header_check(hdr[HdrFieldsW-1:0])) return pred_drop(CauseHdrCheck);
+      if (!in_vc_legal(in_port, in_vc)) return pred_drop(CauseBadVc);
       if (hdr.dest > dest_limit[in_port]) return pred_drop(CauseDestRange);
       return predict_route(in_port, in_vc, hdr);
     endfunction

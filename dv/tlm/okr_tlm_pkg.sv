@@ -489,9 +489,17 @@ package okr_tlm_pkg;
         else known = table_candidates(TableTerm, terminal, cands, valid);
         if (!known) return pred_unknown();
         if (!valid) return pred_drop(CauseUnknownDest);
-        // Valiant candidates: any global port, for adaptive packets entering on a terminal port
-        if (!hdr.ordered && adaptive_en && role[in_port] == RoleTerminal) begin
-          for (int p = 0; p < ports; p++) if (role[p] == RoleGlobal) cands.push_back(p);
+        // Valiant candidates, for adaptive packets from a terminal port to another group. The
+        // minimal port may be either table candidate, and one beyond the array is a discard.
+        if (!hdr.ordered && adaptive_en && role[in_port] == RoleTerminal && group != my_group) begin
+          int minimal[$];
+          minimal = cands;
+          foreach (minimal[i]) begin
+            if (minimal[i] >= int'(ports)) continue;
+            for (int p = 0; p < ports; p++) begin
+              if (role[p] == RoleGlobal && p != minimal[i]) cands.push_back(p);
+            end
+          end
         end
       end else begin
         bit below;

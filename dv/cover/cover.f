@@ -1,3 +1,5 @@
++define+OKR_RACE_MONITORS
+dv/cover/okr_race_pkg.sv
 dv/cover/okr_ingress_cover.sv
 dv/cover/okr_rx_acct_cover.sv
 dv/cover/okr_inbuf_cover.sv
@@ -10,4 +12,5 @@ dv/cover/okr_sw_arb_cover.sv
 dv/cover/okr_link_arb_cover.sv
 dv/cover/okr_csr_cover.sv
 dv/cover/okr_port_csr_cover.sv
+dv/cover/okr_err_log_cover.sv
 dv/cover/okr_cover_bind.sv

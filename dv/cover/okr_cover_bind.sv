@@ -122,14 +122,28 @@ bind okr_csr okr_csr_cover u_cover (
     .glob_read_only(glob_read_only),
     .held          (held),
     .pready_o      (pready_o),
-    .pslverr_o     (pslverr_o)
+    .pslverr_o     (pslverr_o),
+    .paddr_i       (paddr_i),
+    .pwdata_i      (pwdata_i),
+    .cause_seen_i  (cause_seen_i)
 );
 
 bind okr_port_csr okr_port_csr_cover u_cover (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .port_num_i (port_num_i),
     .port_access(port_access),
     .write      (req_q.write),
+    .addr       (req_q.addr),
     .mapped     (mapped),
-    .read_only  (read_only)
+    .read_only  (read_only),
+    .events_i   (events_i)
+);
+
+bind okr_err_log okr_err_log_cover u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .lost_clear_i(lost_clear_i),
+    .lost_event_o(lost_event_o),
+    .lost_inc_q  (lost_inc_q)
 );

@@ -143,6 +143,14 @@ Allocator contention:
    * - Column buffer drain (``okr_output_cover``)
      - two VCs of one column buffer draining at once
 
+Requests that meet in one cycle (``okr_port_csr_cover.count_clear_with_inc_c``,
+``okr_csr_cover.irq_clear_with_set_c`` and
+``okr_err_log_cover.lost_clear_with_loss_c``): a counter cleared in the cycle
+it counts, an ``IRQ_STATUS`` bit cleared in the cycle it is set, and a
+``LOG_LOST`` write in the cycle a record is lost. The router tests
+``counter_race``, ``irq_race`` and ``log_lost_race`` each fail when their
+point is not hit.
+
 CSR error responses. Every cause of ``pslverr_o`` in the interface notes has
 a point: an unprivileged write, a read with strobes, an unaligned address, an
 unmapped global word, an address in no region, a write to a read-only global
@@ -309,6 +317,63 @@ its 64 queues round robin and lets a read yield to a write, so the router can
 hold a credit longer than the sink does. ``STATUS`` is polled one port at a
 time, so a drain that discards nothing and ends within a polling round can be
 missed.
+
+Register, drain and reset tests
+-------------------------------
+
+These router tests check register and drain rules of the interface notes that
+the tests above leave open. They run at radix 4 in both builds, with the
+expected counts and log records taken from the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``counter_clear``
+     - N header faults at one port read back as N, a write (also one of a
+       single byte lane) clears that counter and no other, and M more faults
+       read as M. ``RX_PKTS``, ``RX_FLITS``, ``TX_PKTS`` and ``TX_FLITS`` are
+       cleared the same way. Saturation takes 2^32 counts and is not reached
+   * - ``drain_clear``
+     - A sink stops, VC 0 of its output takes all 193 downstream credits and
+       drains. Before the drain ``TX_CREDIT_STATUS`` shows the credits in use
+       and tx busy, in the drain ``STATUS`` bit 8 is set, busy is clear and
+       every packet that had not started is counted as drain. With the
+       watchdog turned off the drain stays, ``DRAIN_CLEAR`` of the other VCs
+       leaves it and of VC 0 ends it, and the next packet waits for credits
+       and is delivered when they resume. In a second round port reset ends
+       the drain, packets that reach the port then count as tx port reset, and
+       the first packet of the next session is delivered
+   * - ``log_silent``
+     - Drained packets, packets discarded in port reset and a packet cut at
+       the pins write no record (``LOG_COUNT`` and ``LOG_LOST`` stay at zero),
+       then two header faults write one record each
+   * - ``reset_release``
+     - Reset under traffic with flits at the tx pins, for 12 cycles and for a
+       single cycle. In reset, in the two cycles of its release and for 200
+       cycles after, with the link layer asking for every link, no tx flit,
+       credit, ``ready_o``, link or ``irq_o`` is seen, and ``pready_o`` is low
+       until the release. The router then runs traffic clean
+   * - ``counter_race``, ``irq_race``, ``log_lost_race``
+     - A header fault is sent at each of 49 offsets against a write of
+       ``COUNT_CAUSE[1]``, a W1C of ``IRQ_STATUS`` bit 1 or a write of
+       ``LOG_LOST`` (with the log full), and then a stream of 600 header
+       faults meets repeated writes that stop 40 faults before its end. Each
+       read must match the register kept by the stated rule (the clear wins,
+       the set wins, the lost record counts after the clear) in the cover
+       bind module. The counts at the unit's inputs must equal the faults
+       sent, and the test fails unless its cover point was hit
+
+The bind modules take the cycle of a W1C as the start of the APB access at the
+root, and the cycle of a lost record as the one in which the error log adds
+it. A counter clear and an increment meet inside the port register block,
+which its inputs do not show: the increment that the clear must lose is the
+one of the registered request's cycle, or of the cycle before if the event
+path has a register. The two cannot be told apart at the pins, so
+``counter_race`` learns from the first sweep offset that lands in the clear's
+cycle which of them the block counts, reports it, and holds every later read
+to that one. Its cover point asks for increments in both cycles.
 
 Mutants
 -------

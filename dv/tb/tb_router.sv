@@ -4937,6 +4937,738 @@ module tb_router #(
       drain_and_check();
     endtask
 
+    // COUNTERS CLEAR ON WRITE
+    // A 1-flit packet with a bad header check, counted once at its input
+    function okr_packet bad_header(int unsigned port);
+      okr_packet pkt;
+      pkt = fault_packet(port, FaultHdrCheck);
+      pkt.len = 1;
+      pkt.nflits = 1;
+      pkt.fault_pos = 0;
+      return pkt;
+    endfunction
+
+    // The model forgets what a cleared counter held
+    function void forget_counter(int unsigned port, bit [31:0] offset);
+      case (offset)
+        OffRxPkts: sb.expect_counts.rx_pkts[port] = 0;
+        OffRxFlits: sb.expect_counts.rx_flits[port] = 0;
+        OffTxPkts: begin
+          sb.obs_tx_pkts[port] = 0;
+          sb.expect_counts.tx_pkts_min[port] = 0;
+          sb.expect_counts.tx_pkts_max[port] = 0;
+        end
+        OffTxFlits: begin
+          sb.obs_tx_flits[port] = 0;
+          sb.expect_counts.tx_flits_min[port] = 0;
+          sb.expect_counts.tx_flits_max[port] = 0;
+        end
+        default: sb.expect_counts.cause[port][(offset-OffCountCause)/4] = 0;
+      endcase
+    endfunction
+
+    task test_counter_clear();
+      int unsigned port;
+      int unsigned target;
+      int unsigned first_count;
+      int unsigned later_count;
+      bit [31:0] offsets[5];
+      bit [31:0] data;
+      bit error;
+      build_env(1'b0);
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      port = rng.below(NumPorts);
+      target = other_port(port);
+      first_count = rng.range(3, 12);
+      later_count = rng.range(3, 12);
+
+      // N faults of one class, counted exactly, beside good traffic through the port
+      for (int n = 0; n < int'(first_count); n++) begin
+        send(bad_header(port));
+        send(uniform_packet(port, target, random_length(), 1'b0));
+      end
+      wait_quiet();
+      apb_read_expect(port_addr(port, OffCountCause + 4 * CauseHdrCheck), 32'hFFFF_FFFF, first_count,
+                      $sformatf("port %0d COUNT_CAUSE[1] after %0d faults", port, first_count));
+      apb_read_expect(port_addr(port, OffRxPkts), 32'hFFFF_FFFF, first_count,
+                      $sformatf("port %0d RX_PKTS", port));
+
+      // Each write clears its own counter and no other. A write of one byte lane is a write.
+      offsets = '{OffCountCause + 4 * CauseHdrCheck, OffRxPkts, OffRxFlits, OffTxPkts, OffTxFlits};
+      foreach (offsets[i]) begin
+        int unsigned p;
+        p = offsets[i] inside {OffTxPkts, OffTxFlits} ? target : port;
+        apb_read(port_addr(p, offsets[i]), data);
+        if (data == 0) dv_error($sformatf("port %0d register 0x%02h is zero before its clear", p,
+                                          offsets[i]));
+        if (i == 1) apb_access(1'b1, port_addr(p, offsets[i]), 32'h0, 4'b0100, 3'b001, data, error);
+        else apb_access(1'b1, port_addr(p, offsets[i]), 32'(rng.next64()), 4'hF, 3'b001, data, error);
+        if (error) dv_error($sformatf("port %0d register 0x%02h: write refused", p, offsets[i]));
+        forget_counter(p, offsets[i]);
+        apb_read_expect(port_addr(p, offsets[i]), 32'hFFFF_FFFF, 32'h0, $sformatf(
+                        "port %0d register 0x%02h after a write", p, offsets[i]));
+        for (int j = i + 1; j < 5; j++) begin
+          int unsigned q;
+          q = offsets[j] inside {OffTxPkts, OffTxFlits} ? target : port;
+          apb_read(port_addr(q, offsets[j]), data);
+          if (data == 0) dv_error($sformatf("port %0d register 0x%02h cleared by a write to 0x%02h",
+                                            q, offsets[j], offsets[i]));
+        end
+      end
+
+      // M more faults and packets, counted from zero
+      for (int n = 0; n < int'(later_count); n++) begin
+        send(bad_header(port));
+        send(uniform_packet(port, target, random_length(), 1'b0));
+      end
+      wait_quiet();
+      apb_read_expect(port_addr(port, OffCountCause + 4 * CauseHdrCheck), 32'hFFFF_FFFF, later_count,
+                      $sformatf("port %0d COUNT_CAUSE[1] after %0d more faults", port, later_count));
+      apb_read_expect(port_addr(port, OffRxPkts), 32'hFFFF_FFFF, later_count,
+                      $sformatf("port %0d RX_PKTS after the clear", port));
+      metrics.push_back($sformatf("METRIC %s counter_clear port=%0d first=%0d later=%0d",
+                                  cfg.name(), port, first_count, later_count));
+      drain_and_check();
+    endtask
+
+    // DRAIN AND DRAIN_CLEAR
+    localparam int unsigned DrainTimeout = 600;  // the downstream's 193 credits are used first
+    localparam int unsigned StallCredits = (VcReserve + SharedSlots) / MaxPktFlits * MaxPktFlits;
+
+    function int sink_held(int unsigned port);
+      int total;
+      total = 0;
+      for (int v = 0; v < NumVcs; v++) total += tx_agents[port].held[v];
+      return total;
+    endfunction
+
+    task read_drain_state(int unsigned port, bit [7:0] drain, bit busy, string what);
+      apb_read_expect(port_addr(port, OffStatus), 32'h0000_FF00, {16'h0, drain, 8'h0}, $sformatf(
+                      "port %0d STATUS drain bits %s", port, what));
+      apb_read_expect(port_addr(port, OffTxCreditStatus), 32'h0001_01FF,
+                      {15'h0, busy, 7'h0, 9'(sink_held(port))}, $sformatf(
+                      "port %0d TX_CREDIT_STATUS %s", port, what));
+    endtask
+
+    // Stops one sink and sends its output 9-flit packets on VC 0 until they take every credit
+    // they can of the VC's 193 (21 packets), the VC drains and every packet that had not started is discarded. The sink
+    // is left stopped.
+    task stall_and_drain(int unsigned stuck);
+      int unsigned waited;
+      bit [31:0] data;
+      sb.mark_stuck(stuck);
+      tx_agents[stuck].policy = CreditStop;
+      for (int n = 0; n < 30; n++) send(uniform_packet(other_port(stuck), stuck, MaxPktFlits, 1'b1));
+
+      // Every credit taken, a packet waiting to start, no drain yet
+      waited = 0;
+      while (sink_held(stuck) < int'(StallCredits) && waited < DrainTimeout) begin
+        @(posedge clk);
+        waited++;
+      end
+      wait_cycles(8);
+      if (sink_held(stuck) != int'(StallCredits)) begin
+        dv_error($sformatf("output %0d: %0d downstream credits taken before its timeout, not %0d",
+                           stuck, sink_held(stuck), StallCredits));
+      end
+      read_drain_state(stuck, 8'h00, 1'b1, "with a packet waiting for credits");
+
+      // Drain, then the rest of the packets are discarded as they arrive
+      waited = 0;
+      data = '0;
+      while (data[8] == 1'b0 && waited < 2 * DrainTimeout) begin
+        apb_read(port_addr(stuck, OffStatus), data);
+        waited++;
+      end
+      if (data[8] == 1'b0) dv_error($sformatf("output %0d: VC 0 never drained", stuck));
+      for (int p = 0; p < NumPorts; p++) while (!rx_agents[p].idle()) @(posedge clk);
+      waited = 0;
+      data[16] = 1'b1;
+      while (data[16] && waited < 200) begin
+        apb_read(port_addr(stuck, OffTxCreditStatus), data);
+        waited++;
+      end
+      wait_cycles(64);
+      sb.settle_drained();
+      sb.stuck_port[stuck] = 1'b0;
+      read_drain_state(stuck, 8'h01, 1'b0, "in drain with nothing left to discard");
+      apb_read_expect(port_addr(stuck, OffCountCause + 4 * CauseDrain), 32'hFFFF_FFFF,
+                      sb.expect_counts.cause[stuck][CauseDrain], $sformatf(
+                      "port %0d COUNT_CAUSE[15] in drain", stuck));
+    endtask
+
+    task wait_delivered(okr_packet pkt, int unsigned limit, string what);
+      int unsigned waited;
+      waited = 0;
+      while (!pkt.done && waited < limit) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!pkt.done) dv_error($sformatf("%s: not delivered in %0d cycles: %s", what, limit,
+                                        pkt.describe()));
+    endtask
+
+    task test_drain_clear();
+      int unsigned stuck;
+      okr_packet pkt;
+      okr_packet discarded[$];
+      int unsigned settled;
+      bit [31:0] count;
+      build_env(1'b0);
+      stuck = rng.below(NumPorts);
+      cfg.wdog_timeout[stuck] = DrainTimeout;
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+
+      // DRAIN_CLEAR ends the drain. The watchdog is off first, so that it cannot drain the VC
+      // again while its credits stay out. Turning it off does not end the drain.
+      stall_and_drain(stuck);
+      apb_write(port_addr(stuck, OffWdogTimeout), 32'h0);
+      read_drain_state(stuck, 8'h01, 1'b0, "with the watchdog turned off in drain");
+      apb_write(port_addr(stuck, OffDrainClear), 32'hFE);
+      read_drain_state(stuck, 8'h01, 1'b0, "after DRAIN_CLEAR of the other VCs");
+      apb_write(port_addr(stuck, OffDrainClear), 32'h01);
+      read_drain_state(stuck, 8'h00, 1'b0, "after DRAIN_CLEAR of VC 0");
+
+      // The next packet waits for credits rather than being discarded, and is delivered
+      pkt = uniform_packet(other_port(stuck), stuck, 5, 1'b1);
+      send(pkt);
+      wait_sent(pkt, 1000, "packet after DRAIN_CLEAR");
+      wait_cycles(100);
+      read_drain_state(stuck, 8'h00, 1'b1, "with a packet waiting after DRAIN_CLEAR");
+      apb_read_expect(port_addr(stuck, OffCountCause + 4 * CauseDrain), 32'hFFFF_FFFF,
+                      sb.expect_counts.cause[stuck][CauseDrain], $sformatf(
+                      "port %0d COUNT_CAUSE[15] after DRAIN_CLEAR", stuck));
+      tx_agents[stuck].policy = CreditImmediate;
+      wait_delivered(pkt, 2000, "packet after DRAIN_CLEAR and the credits");
+      wait_quiet();
+      read_drain_state(stuck, 8'h00, 1'b0, "once the credits came back");
+      apb_write(port_addr(stuck, OffWdogTimeout), DrainTimeout);
+
+      // Port reset ends the drain too
+      stall_and_drain(stuck);
+      rx_agents[stuck].ready_may_fall = 1'b1;
+      apb_write(port_addr(stuck, OffCtrl), {16'h0, cfg.legal_vcs[stuck], 8'h01});
+      apb_read_expect(port_addr(stuck, OffStatus), 32'h0000_FF07, 32'h0, $sformatf(
+                      "port %0d STATUS in port reset after a drain", stuck));
+      rx_agents[stuck].want_up = 1'b0;
+      wait_cycles(8);
+
+      // Packets that reach it in port reset are discarded there, not drained
+      for (int n = 0; n < 3; n++) begin
+        pkt = uniform_packet(other_port(stuck), stuck, random_length(), 1'b1);
+        send(pkt);
+        discarded.push_back(pkt);
+      end
+      foreach (discarded[i]) wait_sent(discarded[i], 1000, "packet for a port in port reset");
+      count = 0;
+      for (int n = 0; n < 100 && count < 3; n++) begin
+        apb_read(port_addr(stuck, OffCountCause + 4 * CauseTxPortReset), count);
+      end
+      settled = sb.settle_port_reset(stuck);
+      if (count != 3 || settled != 3) begin
+        dv_error($sformatf("port %0d: 3 packets sent to it in port reset, COUNT_CAUSE[17] %0d, %0d not delivered",
+                           stuck, count, settled));
+      end
+
+      // Out of port reset, the next session's packet is delivered
+      tx_agents[stuck].policy = CreditImmediate;
+      apb_write(port_addr(stuck, OffCtrl), {16'h0, cfg.legal_vcs[stuck], 8'h00});
+      rx_agents[stuck].want_up = 1'b1;
+      wait_link(stuck, 3000);
+      rx_agents[stuck].ready_may_fall = 1'b0;
+      for (int n = 0; n < 2000 && !tx_agents[stuck].advertisement_paid(); n++) @(posedge clk);
+      wait_cycles(16);
+      read_drain_state(stuck, 8'h00, 1'b0, "in the session after port reset");
+      pkt = uniform_packet(other_port(stuck), stuck, 9, 1'b1);
+      send(pkt);
+      wait_delivered(pkt, 2000, "packet after port reset");
+      metrics.push_back($sformatf("METRIC %s drain_clear port=%0d drained=%0d tx_port_reset=%0d",
+                                  cfg.name(), stuck, sb.expect_counts.cause[stuck][CauseDrain],
+                                  count));
+      sb.link_downs[stuck] = 0;
+      drain_and_check();
+    endtask
+
+    // CAUSES WITHOUT A LOG RECORD
+    int unsigned log_taken[NumPorts][NumCauses];  // records read, by port and cause
+
+    function bit logged_cause(int unsigned cause);
+      return cause != 0 && cause < NumCauses &&
+          !(cause inside {CauseDrain, CauseTxLinkDown, CauseTxPortReset});
+    endfunction
+
+    // Records the model expects in the log, as every logged event since reset less those read
+    function int unsigned log_expected();
+      int unsigned total;
+      total = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int c = 1; c < NumCauses; c++) begin
+          if (logged_cause(c)) total += sb.expect_counts.cause[p][c] - log_taken[p][c];
+        end
+      end
+      return total;
+    endfunction
+
+    function int unsigned records_read();
+      int unsigned total;
+      total = 0;
+      foreach (log_taken[p, c]) total += log_taken[p][c];
+      return total;
+    endfunction
+
+    task check_log_against_model(string what);
+      bit [31:0] count;
+      bit [31:0] record;
+      wait_cycles(NumPorts + 16);
+      apb_read_expect(AddrLogLost, 32'hFFFF_FFFF, 32'h0, $sformatf("LOG_LOST %s", what));
+      apb_read(AddrLogCount, count);
+      if (count != log_expected()) begin
+        dv_error($sformatf("LOG_COUNT %0d %s, the model expects %0d records", count, what,
+                           log_expected()));
+      end
+      for (int n = 0; n < int'(count); n++) begin
+        int unsigned port;
+        int unsigned cause;
+        apb_read(AddrLogData, record);
+        port  = record[29:24];
+        cause = record[20:16];
+        if (!record[31] || port >= NumPorts || !logged_cause(cause) ||
+            log_taken[port][cause] >= sb.expect_counts.cause[port][cause]) begin
+          dv_error($sformatf("log record 0x%08h %s: port %0d cause %0d not expected", record, what,
+                             port, cause));
+        end else log_taken[port][cause]++;
+      end
+    endtask
+
+    // Drops the link of one output as its tx shows a middle flit, so that packet is cut.
+    task cut_middle(int unsigned victim);
+      int unsigned waited;
+      int unsigned cuts;
+      okr_packet open_pkts[$];
+      link_flit_t flit;
+      bit found;
+      cuts = sb.tx_cut_count[victim];
+      found = 1'b0;
+      waited = 0;
+      while (!found && waited < 4000) begin
+        int unsigned open_count;
+        open_count = 0;
+        foreach (open_pkts[i]) if (!open_pkts[i].done) open_count++;
+        if (open_count < 4) begin
+          open_pkts.push_back(uniform_packet(other_port(victim), victim, MaxPktFlits, 1'b0));
+          send(open_pkts[$]);
+        end
+        @(negedge clk);
+        waited++;
+        flit = tx_flit[victim];
+        found = flit.valid && link_up[victim] && flit_position(flit) == PositionMiddle;
+      end
+      if (!found) dv_error($sformatf("output %0d never showed a middle flit", victim));
+      link_cut[victim] = 1'b1;
+      rx_agents[victim].want_up = 1'b0;
+      @(negedge clk);
+      link_cut[victim] = 1'b0;
+      wait_cycles(20);
+      rx_agents[victim].want_up = 1'b1;
+      wait_link(victim, 3000);
+      wait_quiet();
+      if (sb.tx_cut_count[victim] == cuts) dv_error($sformatf("output %0d cut no packet", victim));
+    endtask
+
+    task test_log_silent();
+      int unsigned ports[$];
+      int unsigned stuck;
+      int unsigned reset_port;
+      int unsigned cut_port;
+      int unsigned settled;
+      bit [31:0] count;
+      okr_packet discarded[$];
+      build_env(1'b0);
+      foreach (log_taken[p, c]) log_taken[p][c] = 0;
+      for (int p = 0; p < NumPorts; p++) ports.push_back(p);
+      shuffle(ports);
+      stuck = ports[0];
+      reset_port = ports[1];
+      cut_port = ports[2];
+      cfg.wdog_timeout[stuck] = DrainTimeout;
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+
+      // Drained packets, then the credits come back and end the drain
+      stall_and_drain(stuck);
+      tx_agents[stuck].policy = CreditImmediate;
+      wait_quiet();
+      read_drain_state(stuck, 8'h00, 1'b0, "after the credits came back");
+
+      // Packets discarded at a tx in port reset
+      rx_agents[reset_port].ready_may_fall = 1'b1;
+      apb_write(port_addr(reset_port, OffCtrl), {16'h0, cfg.legal_vcs[reset_port], 8'h01});
+      wait_cycles(6);
+      rx_agents[reset_port].want_up = 1'b0;
+      wait_cycles(8);
+      for (int n = 0; n < 4; n++) begin
+        discarded.push_back(uniform_packet(other_port(reset_port), reset_port, random_length(),
+                                           1'b0));
+        send(discarded[$]);
+      end
+      foreach (discarded[i]) wait_sent(discarded[i], 1000, "packet for a port in port reset");
+      count = 0;
+      for (int n = 0; n < 100 && count < 4; n++) begin
+        apb_read(port_addr(reset_port, OffCountCause + 4 * CauseTxPortReset), count);
+      end
+      settled = sb.settle_port_reset(reset_port);
+      if (settled != 4) dv_error($sformatf("%0d of 4 packets discarded in port reset", settled));
+      apb_write(port_addr(reset_port, OffCtrl), {16'h0, cfg.legal_vcs[reset_port], 8'h00});
+      rx_agents[reset_port].want_up = 1'b1;
+      wait_link(reset_port, 3000);
+      rx_agents[reset_port].ready_may_fall = 1'b0;
+
+      // A packet cut at the pins by a link-down
+      cut_middle(cut_port);
+      for (int p = 0; p < NumPorts; p++) sb.link_downs[p] = 0;
+
+      // None of these wrote a record, and two header faults write one each
+      check_log_against_model("after drain, port reset and a cut");
+      send(bad_header(stuck));
+      send(bad_header(cut_port));
+      wait_quiet();
+      check_log_against_model("after two header faults");
+      metrics.push_back($sformatf(
+                        "METRIC %s log_silent drain=%0d tx_link_down=%0d tx_port_reset=%0d records=%0d",
+                        cfg.name(), sb.expect_counts.cause[stuck][CauseDrain],
+                        sb.expect_counts.cause[cut_port][CauseTxLinkDown],
+                        sb.expect_counts.cause[reset_port][CauseTxPortReset], records_read()));
+      if (sb.expect_counts.cause[stuck][CauseDrain] == 0) dv_error("no packet was drained");
+      drain_and_check();
+    endtask
+
+    // RESET RELEASE
+    // Nothing moves at a port in reset and in the two cycles of its synchronized release, and
+    // every port then sits in port reset, so none comes up before software clears it.
+    task watch_reset_outputs(int unsigned cycles, bit in_reset, string what);
+      for (int n = 0; n < int'(cycles); n++) begin
+        @(negedge clk);
+        if (tx_valid_bits() != '0 || credit_valid_bits() != '0 || ready != '0 || link_up != '0 ||
+            irq || (in_reset && pready)) begin
+          dv_error($sformatf(
+                   "cycle %0d %s (%0d): tx valid %b credit valid %b ready %b link_up %b pready %0d irq %0d",
+                   cycle, what, n, tx_valid_bits(), credit_valid_bits(), ready, link_up, pready, irq
+                   ));
+          break;
+        end
+      end
+    endtask
+
+    task test_reset_release();
+      int unsigned waited;
+      for (int round = 0; round < 2; round++) begin
+        if (round == 0) begin
+          build_env(1'b1);
+          reset_router();
+        end
+        configure_router();
+        bring_up();
+        random_traffic(random_packets_per_port(), cycle + rng.range(300, 1500));
+
+        // Reset with flits on the tx pins, a long one and then a single cycle
+        waited = 0;
+        @(negedge clk);
+        while (tx_valid_bits() == '0 && waited < 500) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (tx_valid_bits() == '0) dv_error("no tx flit at the pins to reset under");
+        $display("tb_router: cycle %0d reset of %0d cycles, tx valid %b", cycle,
+                 round == 0 ? 12 : 1, tx_valid_bits());
+        rst_n = 1'b0;
+        build_env(1'b1);
+        for (int p = 0; p < NumPorts; p++) rx_agents[p].want_up = 1'b1;
+        watch_reset_outputs(round == 0 ? 12 : 1, 1'b1, "in reset");
+        rst_n = 1'b1;
+        watch_reset_outputs(2, 1'b1, "in the synchronized release");
+        watch_reset_outputs(200, 1'b0, "after reset, in port reset");
+      end
+      configure_router();
+      bring_up();
+      random_traffic(random_packets_per_port() / 2, 0);
+      drain_and_check();
+    endtask
+
+    // REQUESTS THAT MEET IN ONE CYCLE
+    // A bad header is sent at each offset in turn against a write started at a fixed time, so
+    // that its count lands before, in and after the cycle of the write. Then a steady stream of
+    // bad headers meets repeated writes. The cover bind modules keep the register by the stated
+    // rule, from the unit's own request and event inputs, and every read must match it.
+    localparam int unsigned RaceLead = 24;
+    localparam int unsigned RaceSettle = 80;
+    localparam bit [31:0] IrqCauseBits = 32'h001F_FFFE;  // bit 31 fills with the log, unmodelled
+
+    task race_trial(int unsigned port, int unsigned offset, bit [31:0] addr, bit [31:0] wdata);
+      okr_packet pkt;
+      pkt = bad_header(port);
+      fork
+        begin
+          wait_cycles(offset);
+          send(pkt);
+        end
+      join_none
+      wait_cycles(RaceLead);
+      apb_write(addr, wdata);
+      wait_cycles(RaceSettle);
+    endtask
+
+    bit race_stream_stop;
+    bit race_writes_done;
+    int unsigned race_stream_sent;
+
+    // The writes stop shortly before the stream ends, so that the last reads are not zero.
+    task fault_stream(int unsigned port, int unsigned packets);
+      race_stream_sent = 0;
+      rx_agents[port].gap_percent = 0;
+      rx_agents[port].max_active  = 4;
+      while (race_stream_sent < packets) begin
+        while (rx_agents[port].queued() < 6 && race_stream_sent < packets) begin
+          send(bad_header(port));
+          race_stream_sent++;
+        end
+        if (race_stream_sent + 40 >= packets) race_stream_stop = 1'b1;
+        @(posedge clk);
+      end
+      wait_quiet();
+      race_stream_stop = 1'b1;
+      while (!race_writes_done) @(posedge clk);
+    endtask
+
+    task race_writes(bit [31:0] addr, bit [31:0] wdata);
+      race_writes_done = 1'b0;
+      while (!race_stream_stop) begin
+        apb_write(addr, wdata);
+        wait_cycles(rng.range(0, 6));
+      end
+      race_writes_done = 1'b1;
+    endtask
+
+`ifdef OKR_RACE_MONITORS
+    // The increment that meets a clear inside the block may be the one of the clear's input
+    // cycle or of the cycle before, depending on a register on the event path that the
+    // interface notes do not place. The sweep tells which, and every read must then match.
+    task test_counter_race();
+      int unsigned port;
+      bit [31:0] addr;
+      bit [31:0] data;
+      longint unsigned sent;
+      int late;  // -1 not known yet, 0 the clear's input cycle lost, 1 counted
+      build_env(1'b0);
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      port = rng.below(NumPorts);
+      addr = port_addr(port, OffCountCause + 4 * CauseHdrCheck);
+      okr_race_pkg::counter_port = port;
+      okr_race_pkg::counter_cause = CauseHdrCheck;
+      okr_race_pkg::counter_events = 0;
+      okr_race_pkg::counter_races = 0;
+      okr_race_pkg::counter_window_races = 0;
+      apb_write(addr, 32'h0);
+      sent = 0;
+      late = -1;
+
+      // Offsets around the write
+      for (int offset = 0; offset <= 2 * RaceLead; offset++) begin
+        int unsigned races;
+        races = okr_race_pkg::counter_races;
+        race_trial(port, offset, addr, 32'h0);
+        sent++;
+        apb_read(addr, data);
+        if (okr_race_pkg::counter_races != races && late < 0) begin
+          late = data == okr_race_pkg::counter_expect_late && data != okr_race_pkg::counter_expect;
+          metrics.push_back($sformatf(
+                            "METRIC %s counter_race increment_in_clear_input_cycle=%s",
+                            cfg.name(), choose(late == 1, "counted", "lost")));
+        end
+        if (data != (late == 1 ? okr_race_pkg::counter_expect_late : okr_race_pkg::counter_expect))
+        begin
+          dv_error($sformatf("offset %0d: COUNT_CAUSE[1] %0d, %0d by the clear-wins rule%s", offset,
+                             data, late == 1 ? okr_race_pkg::counter_expect_late :
+                             okr_race_pkg::counter_expect,
+                             choose(late == 1, " one cycle after the inputs", "")));
+        end
+      end
+      if (late < 0) dv_error("no fault was counted in the cycle of a clear in the sweep");
+
+      // A steady stream against repeated clears
+      race_stream_stop = 1'b0;
+      race_writes_done = 1'b0;
+      fork
+        race_writes(addr, 32'hFFFF_FFFF);
+      join_none
+      fault_stream(port, 600);
+      sent += race_stream_sent;
+      wait_cycles(32);
+      apb_read(addr, data);
+      if (data != (late == 1 ? okr_race_pkg::counter_expect_late : okr_race_pkg::counter_expect))
+      begin
+        dv_error($sformatf("after the stream: COUNT_CAUSE[1] %0d, %0d by the clear-wins rule", data,
+                           late == 1 ? okr_race_pkg::counter_expect_late :
+                           okr_race_pkg::counter_expect));
+      end
+
+      // One count each at the block's inputs, and the clears met increments
+      if (okr_race_pkg::counter_events != sent) begin
+        dv_error($sformatf("%0d bad headers sent, %0d counts at the port's counter inputs", sent,
+                           okr_race_pkg::counter_events));
+      end
+      metrics.push_back($sformatf("METRIC %s counter_race sent=%0d races=%0d window_races=%0d final=%0d",
+                                  cfg.name(), sent, okr_race_pkg::counter_races,
+                                  okr_race_pkg::counter_window_races, data));
+      if (okr_race_pkg::counter_window_races == 0) begin
+        dv_error("no clear met increments in its input cycle and the one before");
+      end
+      sb.expect_counts.cause[port][CauseHdrCheck] = data;
+      okr_race_pkg::counter_port = -1;
+      drain_and_check();
+    endtask
+
+    task test_irq_race();
+      bit [31:0] data;
+      build_env(1'b0);
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      apb_write(AddrIrqStatus, 32'hFFFF_FFFF);
+      okr_race_pkg::irq_expect = '0;
+      okr_race_pkg::irq_races = 0;
+      okr_race_pkg::irq_watch = 1'b1;
+
+      // Offsets around the W1C, from every port in turn
+      for (int offset = 0; offset <= 2 * RaceLead; offset++) begin
+        race_trial(offset % NumPorts, offset, AddrIrqStatus, 32'h1 << CauseHdrCheck);
+        apb_read(AddrIrqStatus, data);
+        if ((data & IrqCauseBits) != okr_race_pkg::irq_expect) begin
+          dv_error($sformatf("offset %0d: IRQ_STATUS 0x%08h, causes 0x%08h by the set-wins rule",
+                             offset, data, okr_race_pkg::irq_expect));
+        end
+      end
+      metrics.push_back($sformatf("METRIC %s irq_race sweep_races=%0d", cfg.name(),
+                                  okr_race_pkg::irq_races));
+      if (okr_race_pkg::irq_races == 0) dv_error("no bit was set in the cycle of its W1C in the sweep");
+
+      // A steady stream against repeated clears
+      race_stream_stop = 1'b0;
+      race_writes_done = 1'b0;
+      fork
+        race_writes(AddrIrqStatus, 32'h1 << CauseHdrCheck);
+      join_none
+      fault_stream(rng.below(NumPorts), 600);
+      wait_cycles(32);
+      apb_read(AddrIrqStatus, data);
+      if ((data & IrqCauseBits) != okr_race_pkg::irq_expect) begin
+        dv_error($sformatf("after the stream: IRQ_STATUS 0x%08h, causes 0x%08h by the set-wins rule",
+                           data, okr_race_pkg::irq_expect));
+      end
+      metrics.push_back($sformatf("METRIC %s irq_race races=%0d", cfg.name(),
+                                  okr_race_pkg::irq_races));
+
+      // One more fault leaves the bit set for the end checks
+      send(bad_header(0));
+      wait_quiet();
+      okr_race_pkg::irq_watch = 1'b0;
+      drain_and_check();
+    endtask
+
+    task test_log_lost_race();
+      int unsigned port;
+      bit [31:0] data;
+      longint unsigned sent;
+      build_env(1'b0);
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      port = rng.below(NumPorts);
+
+      // A full log, filled slowly so that no record is lost on the way, then every later
+      // record is lost
+      for (int n = 0; n < 16; n++) begin
+        send(bad_header(port));
+        wait_cycles(16);
+      end
+      wait_quiet();
+      wait_cycles(NumPorts + 16);
+      apb_read_expect(AddrLogCount, 32'hFFFF_FFFF, 32'd16, "LOG_COUNT of a full log");
+      apb_read_expect(AddrLogLost, 32'hFFFF_FFFF, 32'h0, "LOG_LOST of a full log");
+      okr_race_pkg::lost_expect = 0;
+      okr_race_pkg::lost_records = 0;
+      okr_race_pkg::lost_races = 0;
+      okr_race_pkg::lost_watch = 1'b1;
+      sent = 0;
+
+      // Offsets around the write
+      for (int offset = 0; offset <= 2 * RaceLead; offset++) begin
+        race_trial(port, offset, AddrLogLost, 32'h0);
+        sent++;
+        apb_read(AddrLogLost, data);
+        if (data != okr_race_pkg::lost_expect) begin
+          dv_error($sformatf("offset %0d: LOG_LOST %0d, %0d with the record counted after the clear",
+                             offset, data, okr_race_pkg::lost_expect));
+        end
+      end
+      metrics.push_back($sformatf("METRIC %s log_lost_race sweep_races=%0d", cfg.name(),
+                                  okr_race_pkg::lost_races));
+      if (okr_race_pkg::lost_races == 0) dv_error("no record was lost in the cycle of a write in the sweep");
+
+      // A steady stream against repeated writes
+      race_stream_stop = 1'b0;
+      race_writes_done = 1'b0;
+      fork
+        race_writes(AddrLogLost, 32'h0);
+      join_none
+      fault_stream(port, 600);
+      sent += race_stream_sent;
+      wait_cycles(NumPorts + 16);
+      apb_read(AddrLogLost, data);
+      if (data != okr_race_pkg::lost_expect) begin
+        dv_error($sformatf("after the stream: LOG_LOST %0d, %0d with records counted after the clear",
+                           data, okr_race_pkg::lost_expect));
+      end
+      apb_read_expect(AddrLogCount, 32'hFFFF_FFFF, 32'd16, "LOG_COUNT after the lost records");
+
+      // Every record lost, and the race happened
+      if (okr_race_pkg::lost_records != sent) begin
+        dv_error($sformatf("%0d records lost to a full log, %0d added at the log's lost count", sent,
+                           okr_race_pkg::lost_records));
+      end
+      metrics.push_back($sformatf("METRIC %s log_lost_race lost=%0d races=%0d final=%0d",
+                                  cfg.name(), sent, okr_race_pkg::lost_races, data));
+      okr_race_pkg::lost_watch = 1'b0;
+      for (int n = 0; n < 16; n++) apb_read(AddrLogData, data);
+      drain_and_check();
+    endtask
+`else
+    // The race monitors sit in the cover bind modules, which this build left out
+    task test_counter_race();
+      dv_error("built without the cover bind modules, so the same-cycle case cannot be seen");
+    endtask
+
+    task test_irq_race();
+      dv_error("built without the cover bind modules, so the same-cycle case cannot be seen");
+    endtask
+
+    task test_log_lost_race();
+      dv_error("built without the cover bind modules, so the same-cycle case cannot be seen");
+    endtask
+`endif
+
   endclass
 
   // MAIN
@@ -5004,6 +5736,13 @@ module tb_router #(
       "downstream_residue": tests.test_downstream_residue();
       "credit_round_trip": tests.test_credit_round_trip();
       "wdog_neighbor": tests.test_wdog_neighbor();
+      "counter_clear": tests.test_counter_clear();
+      "drain_clear": tests.test_drain_clear();
+      "log_silent": tests.test_log_silent();
+      "reset_release": tests.test_reset_release();
+      "counter_race": tests.test_counter_race();
+      "irq_race": tests.test_irq_race();
+      "log_lost_race": tests.test_log_lost_race();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -355,6 +355,11 @@ expected counts and log records taken from the model.
        cycles after, with the link layer asking for every link, no tx flit,
        credit, ``ready_o``, link or ``irq_o`` is seen, and ``pready_o`` is low
        until the release. The router then runs traffic clean
+   * - ``fault_order``
+     - Headers with two or three faults (header check with bad VC or with
+       destination range, bad VC with destination range, poison with header
+       check or bad VC, and all four) are counted once, by the first in the
+       interface's order. The model must give the same cause
    * - ``counter_race``, ``irq_race``, ``log_lost_race``
      - A header fault is sent at each of 49 offsets against a write of
        ``COUNT_CAUSE[1]``, a W1C of ``IRQ_STATUS`` bit 1 or a write of

@@ -5182,7 +5182,11 @@ module tb_router #(
       rx_agents[stuck].want_up = 1'b1;
       wait_link(stuck, 3000);
       rx_agents[stuck].ready_may_fall = 1'b0;
-      for (int n = 0; n < 2000 && !tx_agents[stuck].advertisement_paid(); n++) @(posedge clk);
+
+      // The sink starts its session a cycle after the link, and then pays its advertisement
+      wait_cycles(4);
+      for (int n = 0; n < 4000 && !tx_agents[stuck].advertisement_paid(); n++) @(posedge clk);
+      if (!tx_agents[stuck].advertisement_paid()) dv_error("the sink did not pay its advertisement");
       wait_cycles(16);
       read_drain_state(stuck, 8'h00, 1'b0, "in the session after port reset");
       pkt = uniform_packet(other_port(stuck), stuck, 9, 1'b1);
@@ -5399,6 +5403,79 @@ module tb_router #(
       configure_router();
       bring_up();
       random_traffic(random_packets_per_port() / 2, 0);
+      drain_and_check();
+    endtask
+
+    // FAULTS OF ONE HEADER IN ORDER
+    // A header with several faults counts once, by the first in the order of the interface
+    // notes: poison, header check, bad VC, destination range. VC 7 is illegal at every port.
+    typedef enum int {
+      OrderCheckVc,
+      OrderVcRange,
+      OrderCheckRange,
+      OrderPoisonCheck,
+      OrderPoisonVc,
+      OrderAll
+    } order_case_e;
+
+    function okr_packet order_packet(int unsigned port, order_case_e which);
+      okr_packet pkt;
+      bit [DestW-1:0] dest;
+      bit bad_vc;
+      bit bad_range;
+      bit bad_check;
+      bit poison;
+      bad_check = which inside {OrderCheckVc, OrderCheckRange, OrderPoisonCheck, OrderAll};
+      bad_vc = which inside {OrderCheckVc, OrderVcRange, OrderPoisonVc, OrderAll};
+      bad_range = which inside {OrderVcRange, OrderCheckRange, OrderAll};
+      poison = which inside {OrderPoisonCheck, OrderPoisonVc, OrderAll};
+      dest = bad_range ? cfg.dest_limit[port] + 1 : cfg.dest_for_port(other_port(port));
+      pkt = sb.create(port, bad_vc ? 7 : 0, make_header(dest, 1'b0, 2'b00, 1'b0), random_length());
+      if (poison) begin
+        if (bad_check) pkt.hdr.check ^= 8'(rng.range(1, 255));
+        pkt.fault = FaultPoison;
+        pkt.fault_pos = 0;
+      end else if (bad_check) begin
+        pkt.fault = FaultHdrCheck;
+        pkt.check_flip = 8'(rng.range(1, 255));
+      end else begin
+        pkt.fault = FaultBadVc;
+      end
+      return pkt;
+    endfunction
+
+    task test_fault_order();
+      cause_e first_fault[order_case_e];
+      build_env(1'b0);
+      for (int p = 0; p < NumPorts; p++) cfg.legal_vcs[p] = 8'h7F;
+      cfg.dest_limit_all();
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      first_fault = '{
+          OrderCheckVc: CauseHdrCheck,
+          OrderVcRange: CauseBadVc,
+          OrderCheckRange: CauseHdrCheck,
+          OrderPoisonCheck: CausePoison,
+          OrderPoisonVc: CausePoison,
+          OrderAll: CausePoison
+      };
+      for (int round = 0; round < 4; round++) begin
+        foreach (first_fault[which]) begin
+          okr_packet pkt;
+          pkt = order_packet(rng.below(NumPorts), which);
+          send(pkt);
+          if (pkt.pred.fate != FateDrop || pkt.pred.cause != first_fault[which]) begin
+            dv_error($sformatf("model gives %s for %s, the interface order gives %s",
+                               fate_name(pkt.pred), which.name(), first_fault[which].name()));
+          end
+          wait_cycles(rng.range(0, 20));
+        end
+      end
+      wait_quiet();
+      wait_cycles(NumPorts + 16);
+      check_log();
       drain_and_check();
     endtask
 
@@ -5743,6 +5820,7 @@ module tb_router #(
       "counter_race": tests.test_counter_race();
       "irq_race": tests.test_irq_race();
       "log_lost_race": tests.test_log_lost_race();
+      "fault_order": tests.test_fault_order();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -323,7 +323,8 @@ Register, drain and reset tests
 
 These router tests check register and drain rules of the interface notes that
 the tests above leave open. They run at radix 4 in both builds, with the
-expected counts and log records taken from the model.
+expected counts and log records taken from the model, and for the three race
+tests from the cover bind modules.
 
 .. list-table::
    :header-rows: 1
@@ -336,8 +337,8 @@ expected counts and log records taken from the model.
        read as M. ``RX_PKTS``, ``RX_FLITS``, ``TX_PKTS`` and ``TX_FLITS`` are
        cleared the same way. Saturation takes 2^32 counts and is not reached
    * - ``drain_clear``
-     - A sink stops, VC 0 of its output takes all 193 downstream credits and
-       drains. Before the drain ``TX_CREDIT_STATUS`` shows the credits in use
+     - A sink stops, 9-flit packets on VC 0 of its output take 189 of its 193
+       downstream credits, and the VC drains. Before the drain ``TX_CREDIT_STATUS`` shows the credits in use
        and tx busy, in the drain ``STATUS`` bit 8 is set, busy is clear and
        every packet that had not started is counted as drain. With the
        watchdog turned off the drain stays, ``DRAIN_CLEAR`` of the other VCs

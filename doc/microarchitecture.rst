@@ -508,6 +508,11 @@ the tree never holds two requests. If no answer comes within 64 cycles, the
 CSR block ends the access with ``pslverr_o``. A mapped access is answered
 after a fixed few cycles, so the time-out only fires when a tile has failed.
 
+Each port's counters take their events through one register at the port
+register block. A clear therefore meets the events that reached the block in
+the cycle before its own, and those are lost, while the events of the clear's
+own cycle are counted after it.
+
 Error records follow a fixed path, and every step that cannot take a record
 counts it as lost instead:
 

@@ -5534,15 +5534,15 @@ module tb_router #(
     endtask
 
 `ifdef OKR_RACE_MONITORS
-    // The increment that meets a clear inside the block may be the one of the clear's input
-    // cycle or of the cycle before, depending on a register on the event path that the
-    // interface notes do not place. The sweep tells which, and every read must then match.
+    // The port register block registers its event inputs once before the counters, as the
+    // microarchitecture notes place it, so the clear wins against the event of the cycle before
+    // its own at the block's inputs, and the event of the clear's own cycle is counted after it.
     task test_counter_race();
       int unsigned port;
       bit [31:0] addr;
       bit [31:0] data;
       longint unsigned sent;
-      int late;  // -1 not known yet, 0 the clear's input cycle lost, 1 counted
+      int unsigned races;
       build_env(1'b0);
       reset_router();
       configure_router();
@@ -5557,30 +5557,21 @@ module tb_router #(
       okr_race_pkg::counter_window_races = 0;
       apb_write(addr, 32'h0);
       sent = 0;
-      late = -1;
 
       // Offsets around the write
       for (int offset = 0; offset <= 2 * RaceLead; offset++) begin
-        int unsigned races;
-        races = okr_race_pkg::counter_races;
         race_trial(port, offset, addr, 32'h0);
         sent++;
         apb_read(addr, data);
-        if (okr_race_pkg::counter_races != races && late < 0) begin
-          late = data == okr_race_pkg::counter_expect_late && data != okr_race_pkg::counter_expect;
-          metrics.push_back($sformatf(
-                            "METRIC %s counter_race increment_in_clear_input_cycle=%s",
-                            cfg.name(), choose(late == 1, "counted", "lost")));
-        end
-        if (data != (late == 1 ? okr_race_pkg::counter_expect_late : okr_race_pkg::counter_expect))
-        begin
-          dv_error($sformatf("offset %0d: COUNT_CAUSE[1] %0d, %0d by the clear-wins rule%s", offset,
-                             data, late == 1 ? okr_race_pkg::counter_expect_late :
-                             okr_race_pkg::counter_expect,
-                             choose(late == 1, " one cycle after the inputs", "")));
+        if (data != okr_race_pkg::counter_expect_late) begin
+          dv_error($sformatf("offset %0d: COUNT_CAUSE[1] %0d, %0d by the clear-wins rule", offset,
+                             data, okr_race_pkg::counter_expect_late));
         end
       end
-      if (late < 0) dv_error("no fault was counted in the cycle of a clear in the sweep");
+      races = okr_race_pkg::counter_races;
+      if (races == 0) dv_error("no fault reached the counter inputs in the cycle of a clear");
+      metrics.push_back($sformatf("METRIC %s counter_race clears_met_by_an_event=%0d", cfg.name(),
+                                  races));
 
       // A steady stream against repeated clears
       race_stream_stop = 1'b0;
@@ -5592,11 +5583,9 @@ module tb_router #(
       sent += race_stream_sent;
       wait_cycles(32);
       apb_read(addr, data);
-      if (data != (late == 1 ? okr_race_pkg::counter_expect_late : okr_race_pkg::counter_expect))
-      begin
+      if (data != okr_race_pkg::counter_expect_late) begin
         dv_error($sformatf("after the stream: COUNT_CAUSE[1] %0d, %0d by the clear-wins rule", data,
-                           late == 1 ? okr_race_pkg::counter_expect_late :
-                           okr_race_pkg::counter_expect));
+                           okr_race_pkg::counter_expect_late));
       end
 
       // One count each at the block's inputs, and the clears met increments

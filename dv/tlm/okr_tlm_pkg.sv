@@ -406,8 +406,8 @@ package okr_tlm_pkg;
     endfunction
 
     function okr_pred_t predict(int unsigned in_port, int unsigned in_vc, pkt_hdr_t hdr);
-      if (!in_vc_legal(in_port, in_vc)) return pred_drop(CauseBadVc);
       if (hdr.check != header_check(hdr[HdrFieldsW-1:0])) return pred_drop(CauseHdrCheck);
+      if (!in_vc_legal(in_port, in_vc)) return pred_drop(CauseBadVc);
       if (hdr.dest > dest_limit[in_port]) return pred_drop(CauseDestRange);
       return predict_route(in_port, in_vc, hdr);
     endfunction
@@ -489,9 +489,17 @@ package okr_tlm_pkg;
         else known = table_candidates(TableTerm, terminal, cands, valid);
         if (!known) return pred_unknown();
         if (!valid) return pred_drop(CauseUnknownDest);
-        // Valiant candidates: any global port, for adaptive packets entering on a terminal port
-        if (!hdr.ordered && adaptive_en && role[in_port] == RoleTerminal) begin
-          for (int p = 0; p < ports; p++) if (role[p] == RoleGlobal) cands.push_back(p);
+        // Valiant candidates, for adaptive packets from a terminal port to another group. The
+        // minimal port may be either table candidate, and one beyond the array is a discard.
+        if (!hdr.ordered && adaptive_en && role[in_port] == RoleTerminal && group != my_group) begin
+          int minimal[$];
+          minimal = cands;
+          foreach (minimal[i]) begin
+            if (minimal[i] >= int'(ports)) continue;
+            for (int p = 0; p < ports; p++) begin
+              if (role[p] == RoleGlobal && p != minimal[i]) cands.push_back(p);
+            end
+          end
         end
       end else begin
         bit below;

@@ -129,7 +129,7 @@ requirements' figures.
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,818 of 2,825) and 98.0% of branches (198 of 202) for the design, every unit at 98.9% of lines and 94.1% of branches or more, 90 of 90 cover points hit, over the 292 radix-4 tests that passed in the `make ci` check of commit 0c04d7d. The 55 radix-16 tests were left out of this figure, because their tile library freed its counters before the data was written (since fixed) | `make coverage` |
 | Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached, see below, in 820 CPU seconds and 219 seconds with six tasks at a time in the `make ci` check of commit 0c04d7d, on 8 cores that also ran a paused layout (load 6 to 10). The longest task took 141 CPU seconds (`rx_credit:pool`). The manual task `inbuf:chains_wide` is left out | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
-| Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Global CSR block (dragonfly, 7,671 cells, laid out from commit 70e71a3, whose CSR RTL is unchanged since): setup +458 / +905 ps, hold +31 / +26 ps, 0 DRC, 0 unrouted. Route: setup +3 ps (slow) and hold +11 ps (fast) after global routing with no overflow, detailed routing stopped for lack of memory. Other blocks not laid out yet | `make pnr` |
+| Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Global CSR block (dragonfly, 7,671 cells, laid out from commit 70e71a3, whose CSR RTL is unchanged since): setup +458 / +905 ps, hold +31 / +26 ps, 0 DRC, 0 unrouted. Global CSR block (Clos, 7,641 cells, commit 0ed3205): setup +484 / +914 ps, hold +28 / +27 ps, 0 DRC, 0 unrouted. Route: setup +3 ps (slow) and hold +11 ps (fast) after global routing with no overflow, detailed routing stopped for lack of memory. Other blocks not laid out yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (552,483 and 554,131 cells, with 128 RAM macros each) | `make gls_reset` |
 | Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist: 1,600 packets (7,817 flits) delivered in 6,529 cycles, 0 errors | `make gls_test` |
 | Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` |
@@ -337,15 +337,16 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   not run with it. The radix-4 sweep and the switch and output unit sweeps
   ran with it.
 - `make pnr` has laid out three of the radix-16 tile's blocks (congestion,
-  port CSR and the global CSR block), all in the dragonfly build. The partition comes from one
+  port CSR and the global CSR block) in the dragonfly build, and the global
+  CSR block in the Clos build. The partition comes from one
   synthesis of the radix-16 tile with its units kept, run by hand with the
   flow's synthesis step outside a make target: 209,000 cells and 62 RAM
   macros (input buffer 58,500, switch 55,400, route 39,900, ingress 23,700,
   output 23,000, port CSR 7,200, congestion 640). The port CSR run used 60
   ps of credited sending clock tree in its minimum input delays, not the 80
   ps now in the SDC. The ingress, route, output, input buffer, row buffer
-  and switch allocator blocks have no layout figure yet, and no Clos block
-  has been laid out. The input buffer is laid out whole, as one unit.
+  and switch allocator blocks have no layout figure yet, nor have the Clos
+  ingress, route and output blocks. The input buffer is laid out whole, as one unit.
 - The route block failed at CTS in an earlier run, on a path from the bank
   select input to the busy flag output. With the flag registered, a later
   run of `make pnr` passed CTS with setup +13 ps at the slow corner (from

@@ -2,7 +2,6 @@
 ownership
 chains
 traffic
-chains_wide manual
 
 [options]
 ownership: mode prove
@@ -11,22 +10,18 @@ chains: mode prove
 chains: depth 2
 traffic: mode cover
 traffic: depth 8
-chains_wide: mode prove
-chains_wide: depth 2
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 ownership: read_slang -D OKR_NO_ASSERT okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=16
-chains: read_slang --unroll-limit=20000 -D OKR_NO_ASSERT -D FV_CHAINS okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=8 -G IngressVcs=1 -G OutVcs=1
+chains: read_slang --unroll-limit=20000 -D OKR_NO_ASSERT -D FV_CHAINS okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=8 -G IngressVcs=8 -G OutVcs=8
 traffic: read_slang --unroll-limit=20000 -D OKR_NO_ASSERT -D FV_CHAINS -D FV_TRAFFIC okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=8 -G IngressVcs=1 -G OutVcs=1
-chains_wide: read_slang --unroll-limit=20000 -D OKR_NO_ASSERT -D FV_CHAINS okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=8 -G IngressVcs=2 -G OutVcs=8
 prep -top okr_inbuf_fv
 async2sync
 chains: memory_map
 traffic: memory_map
-chains_wide: memory_map
 
 [files]
 ../rtl/common/okr_assert.svh

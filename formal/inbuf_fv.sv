@@ -494,15 +494,36 @@ module okr_inbuf_fv
     read_ok = !u_dut.out_valid_q || 32'(u_dut.out_slot_q) < Slots;
   end
 
+  // ONE INDEX FOR ALL
+  // Each chain invariant is asserted at one slot, VC, closed entry and queue that the solver
+  // picks freely, and all of them are assumed at every index for the cycle before the
+  // checked one. The assumption takes two registers because sby checks a clocked assumption
+  // one cycle earlier than a clocked assertion. So the induction step covers every index
+  // without assuming what it proves.
+  (* anyconst *) logic [SlotIdxW-1:0] checked_slot;
+  (* anyconst *) logic [VcW-1:0] checked_vc;
+  (* anyconst *) logic [EntryW-1:0] checked_entry;
+  (* anyconst *) logic [$clog2(QueueCount)-1:0] checked_queue;
+  logic       all_ok;
+  logic [1:0] all_ok_q = 2'b11;  // formal-only initial value
+
+  assign all_ok = !rst_ni || (model_ok == '1 && slot_ok == '1 && order_ok == '1 && open_ok == '1
+      && closed_ok == '1 && queue_ok == '1 && walk_ok == '1);
+
+  always_ff @(posedge clk_i) all_ok_q <= {all_ok_q[0], all_ok};
+
+  all_ok_m: assume property (@(posedge clk_i) all_ok_q[1]);
+
   // PROPERTIES
   // The invariants above, and the double-free count of the buffer stays at zero.
-  model_p: assert property (@(posedge clk_i) !rst_ni || model_ok == '1);
-  slot_p: assert property (@(posedge clk_i) !rst_ni || slot_ok == '1);
-  order_p: assert property (@(posedge clk_i) !rst_ni || order_ok == '1);
-  open_p: assert property (@(posedge clk_i) !rst_ni || open_ok == '1);
-  closed_p: assert property (@(posedge clk_i) !rst_ni || closed_ok == '1);
-  queue_p: assert property (@(posedge clk_i) !rst_ni || queue_ok == '1);
-  walk_p: assert property (@(posedge clk_i) !rst_ni || walk_ok == '1);
+  model_p: assert property (@(posedge clk_i) !rst_ni || model_ok[checked_vc]);
+  slot_p: assert property (@(posedge clk_i) !rst_ni || slot_ok[checked_slot]);
+  order_p: assert property (@(posedge clk_i) !rst_ni || order_ok[checked_slot]);
+  open_p: assert property (@(posedge clk_i) !rst_ni || open_ok[checked_vc]);
+  closed_p:
+  assert property (@(posedge clk_i) !rst_ni || closed_ok[checked_vc][checked_entry]);
+  queue_p: assert property (@(posedge clk_i) !rst_ni || queue_ok[checked_queue]);
+  walk_p: assert property (@(posedge clk_i) !rst_ni || walk_ok[checked_vc]);
   read_p: assert property (@(posedge clk_i) !rst_ni || read_ok);
   no_double_free_p: assert property (@(posedge clk_i) !rst_ni || u_dut.double_free == '0);
 `endif

@@ -512,7 +512,10 @@ module okr_inbuf_fv
 
   always_ff @(posedge clk_i) all_ok_q <= {all_ok_q[0], all_ok};
 
+  // The covers leave the assumption out, because it only slows their search.
+`ifndef FV_TRAFFIC
   all_ok_m: assume property (@(posedge clk_i) all_ok_q[1]);
+`endif
 
   // PROPERTIES
   // The invariants above, and the double-free count of the buffer stays at zero.

@@ -127,7 +127,7 @@ requirements' figures.
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
 | Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each in a clean `make ci`. M24 is also caught by `make formal` (`col_buf:drain_bound`) | `make mutants` |
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.9% of lines and 99.0% of branches for the design, every unit at 99.6% of lines and 96.6% of branches or more, 86 of 86 cover points hit, over 302 tests | `make coverage` |
-| Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached, see below, in 820 CPU seconds and 219 seconds with six tasks at a time in the `make ci` check of commit 0c04d7d, on 8 cores that also ran a paused layout (load 6 to 10). The longest task took 141 CPU seconds (`rx_credit:pool`). The manual task `inbuf:chains_wide` is left out | `make formal` |
+| Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached, see below, in 762 CPU seconds and 311 seconds with `JOBS=6` on commit 28dcfec, on 8 cores that also ran layouts (load 9 to 13). The longest task took 134 CPU seconds (`rx_credit:pool`) | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
 | Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Global CSR block (dragonfly, 7,671 cells, laid out from commit 70e71a3, whose CSR RTL is unchanged since): setup +458 / +905 ps, hold +31 / +26 ps, 0 DRC, 0 unrouted. Route: setup +3 ps (slow) and hold +11 ps (fast) after global routing with no overflow, detailed routing stopped for lack of memory. Other blocks not laid out yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (552,483 and 554,131 cells, with 128 RAM macros each) | `make gls_reset` |
@@ -140,8 +140,7 @@ The formal tasks run at radix 4 with these depths and reductions:
 | --- | --- | --- |
 | `free_list:ownership` | the free list never hands out an owned slot, and free plus owned slots are constant (8 slots) | 3 |
 | `inbuf:ownership` | on the whole input buffer at 16 slots, with every input free: each bank's free list holds distinct slots that are not owned, no slot is allocated while owned, free plus owned slots are 16, the occupancy counts the owned slots, and the residue is owned and counted | 2 |
-| `inbuf:chains` | on the whole input buffer, for an ingress that writes each packet in order on its VC, releases and discards only closed packets it holds and writes only while a slot is free: every owned slot is on exactly one chain (an open packet, a closed packet, a queue or a garbage list) in next-pointer order or in the read stage, and the double-free count stays at zero (8 slots, traffic on 1 VC, releases to 1 output VC, so 2 of the 16 queues) | 2 |
-| `inbuf:chains_wide` (manual) | the same with traffic on 2 VCs and releases to all 16 queues (8 slots) | 2 |
+| `inbuf:chains` | on the whole input buffer, for an ingress that writes each packet in order on its VC, releases and discards only closed packets it holds and writes only while a slot is free: every owned slot is on exactly one chain (an open packet, a closed packet, a queue or a garbage list) in next-pointer order or in the read stage, and the double-free count stays at zero (8 slots, traffic on all 8 VCs, releases to all 16 queues) | 2 |
 | `output:glue` | the output port drives its tx credit unit as the `tx_credit` tasks assume: reload in the first cycle the link is seen up, returns and starts accepted from the next, the raw credit input and the `DS_CREDITS` sizes passed straight through, at most one start per cycle, only in a session out of port reset, and never for more flits than the VC's available credits (given the reserve bound of `tx_credit:pool`) | 3 |
 | `tx_credit:pool` (3 pool sizes) | outstanding credits beyond the reserve never exceed the shared pool, every VC loaded at link-up, and the reserve left to a VC never exceeds its available credits | 4 |
 | `tx_credit:conservation` (3 pool sizes) | outstanding equals unsent plus held downstream plus still owed plus returning, and the downstream's pool and buffer with its residue never overflow, for a downstream that owes its whole buffer at each link-up and pays only beyond its residue | 4 |
@@ -170,19 +169,34 @@ Its upstream keeps the buffer's accounting and sends on VCs 0 to 3, and its
 accounting is empty at a session start (`start_full_p`, proved there), so
 every run of the pool task is also a run of both conservation tasks.
 
-The two chain tasks of the input buffer keep, beside the design, the chain
-that owns each slot and a strict order on the slots of each chain, which the
-next pointers must follow. When chains are joined, the slots that stay come
+The chain task of the input buffer keeps, beside the design, the chain that
+owns each slot and a strict order on the slots of each chain, which the next
+pointers must follow. When chains are joined, the slots that stay come
 first, then the slots linked behind them, then a slot written in the same
 cycle. The ingress model keeps the rules of the buffer's own assertions on
 its inputs (`write_continues_a`, `write_first_on_open_a`, `closed_fits_a`,
 `rel_has_packet_a`, `disc_has_packet_a`, `disc_open_has_chain_a`,
 `rel_disc_distinct_a` and `write_has_slot_a`), and the double-free property
 is the one of `free_read_owned_a`, `free_walk_owned_a` and
-`free_distinct_a`. `inbuf:traffic` covers, with the same ingress model and
-size as `inbuf:chains`, both frees in one cycle, a release while the last
-slot of its queue is read, a write that joins a discarded packet, and a link
-behind a queue that is being read, all within 6 cycles of reset.
+`free_distinct_a`. `inbuf:traffic` covers, with the same ingress model at 8
+slots, traffic on one VC and releases to 2 queues, both frees in one cycle,
+a release while the last slot of its queue is read, a write that joins a
+discarded packet, and a link behind a queue that is being read, all within 6
+cycles of reset.
+
+The chain invariants are asserted at one slot, VC, closed entry and queue
+that the solver picks freely (`anyconst`), and all of them are assumed at
+every index for the cycle before the checked one. The argument is ordinary
+induction over cycles. A step that holds for a free index holds for each
+index, and its assumption never covers the cycle it checks, so when every
+index meets the invariants in one cycle, each meets them in the next. The
+step from a state in reset covers the first cycle after reset. The
+assumption goes through two registers because sby checks a clocked
+assumption one cycle earlier than a clocked assertion. We checked by hand
+that the step still fails with a false invariant put in on purpose (no slot
+ever owned, or a queue tail that is never a last flit) and with a copy of the
+scheduler that follows the stale next pointer when a chain joins its queue
+as the last slot is read.
 
 The radix-64 figures come from one `make accept` with two jobs on commit
 966075e, started on a clean clone, in which all 26 runs of `dv/accept.list`
@@ -259,11 +273,13 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   The switch and output testbench's compile takes 5 to 6 GB per build, so
   two of them beside a layout in detailed routing can run a 24 GB machine
   out of memory.
-- `make formal` has not been timed on an idle machine. In the `make ci`
-  check of commit 0c04d7d it took 219 seconds and 820 CPU seconds with six
-  tasks at a time (load 6 to 10), against its share of about 3 minutes and
-  900 CPU seconds. The largest tasks are `rx_credit:pool` (141 CPU seconds),
-  `inbuf:chains` (123) and `row_buf:in_order` (98), and CPU times have varied
+- `make formal` has not been timed on an idle machine. With `JOBS=6` on
+  commit 28dcfec it took 311 seconds and 762 CPU seconds at load 9 to 13,
+  against its share of about 3 minutes and 900 CPU seconds, so its wall
+  time is over the share on a machine that also runs layouts. In the `make
+  ci` check of commit 0c04d7d it took 219 seconds and 820 CPU seconds (load
+  6 to 10). The largest tasks are `rx_credit:pool` (134 CPU seconds),
+  `row_buf:in_order` (92) and `inbuf:chains` (81), and CPU times have varied
   by up to 1.9 times between runs at different load. Conservation of the rx
   credits is split by VC into two tasks of 34 CPU seconds each, against 164
   CPU seconds for the single task of all eight VCs. These did not help and
@@ -286,22 +302,24 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   owed-residue property proved in the same task, and 1,200 seconds and 790
   CPU seconds with that property taken from `rx_credit:residue`.
 - That the input buffer never frees a slot it does not own is proved by
-  `inbuf:chains` only at 8 slots, with traffic on one VC and releases to one
-  output VC (2 of the 16 queues), and its ingress model writes only while a
-  slot is free, which is the rx free-slot property above.
-  `inbuf:chains_wide`, with traffic on two VCs and releases to all 16
-  queues, proved in 350 CPU seconds (555 seconds at load 18 to 21), which
-  does not fit the share of `make formal`, so it is tagged manual and is run
-  by hand (`sby -f inbuf.sby chains_wide` in `formal/`). At the 16 slots of
-  `inbuf:ownership`, the chain proof with one VC and 2 queues gave no result
-  in 1,190 CPU seconds (32 minutes at load 19 to 24), and a bounded check of
-  the wide task at 16 slots, run by hand, found no violation in its first 9
-  steps from reset and had not finished the tenth after 780 CPU seconds.
-  Traffic on more than two VCs is checked only by the buffer's simulation
-  assertions. Numbered positions along each chain instead of the order,
+  `inbuf:chains` only at 8 slots, and its ingress model writes only while a
+  slot is free, which is the rx free-slot property above. The same task at
+  16 slots (traffic on all 8 VCs, releases to all 16 queues), run by hand
+  with `-G Slots=16` on its `read_slang` line on commit 28dcfec, proved in
+  337 CPU seconds (327 seconds at load 8 to 10), which does not fit the
+  share of `make formal`. Before the chain invariants were checked at a free index, the
+  task with traffic on 2 VCs and releases to all 16 queues took 234 CPU
+  seconds at 8 slots, and these did not help it (load 6 to 19): Yices and
+  Boolector (no result after 398 and 334 CPU seconds), Bitwuzla without
+  incremental solving (no result after 262), abc pdr (8 of 19 properties
+  after 245), the state encoded as bit vectors (no result after 270), the
+  ingress model replaced by the buffer's own state (induction step proved in
+  329), the chain ends checked per chain instead of per slot (no result
+  after 300), and the head and tail rules stated as equivalences (no result
+  after 276). Numbered positions along each chain instead of the order,
   bounded by a count of each chain's slots or by lengths that add up to the
-  occupancy, gave no result for the task of `make formal` after 165 to 288
-  CPU seconds.
+  occupancy, gave no result for the earlier narrow task after 165 to 288 CPU
+  seconds.
 - The tx credit proofs drive `okr_tx_credit` from a copy of the output
   port's session glue. `output:glue` proves that `okr_output` drives it the
   same way and that a start never asks for more than its VC's available

@@ -1892,6 +1892,22 @@ module tb_router #(
       rng = saved;
     endtask
 
+    // Header cycle of the earliest packet that only the stuck output could take and that never
+    // started, which is the first one its drain discards. Zero when there is none.
+    function longint unsigned first_drained_header();
+      longint unsigned first;
+      first = 0;
+      foreach (sb.pkts[id]) begin
+        okr_packet pkt;
+        pkt = sb.pkts[id];
+        if (pkt.pred.fate != FateDeliver || !pkt.may_drain || pkt.started || pkt.done ||
+            pkt.hdr_cycle == 0)
+          continue;
+        if (first == 0 || pkt.hdr_cycle < first) first = pkt.hdr_cycle;
+      end
+      return first;
+    endfunction
+
     task test_stuck_output(stuck_mode_e mode);
       int unsigned stuck;
       int unsigned timeout;
@@ -1902,6 +1918,8 @@ module tb_router #(
       longint unsigned last_credit;
       longint unsigned resume_cycle;
       longint unsigned credit_before_resume;
+      longint unsigned first_header;
+      longint unsigned limit_cycle;
       bit [63:0] traffic_seed;
       bit skip_input;
       int worst;
@@ -1964,17 +1982,23 @@ module tb_router #(
       wait_cycles(16);
       last_credit = mode == StuckResume ? credit_before_resume : tx_agents[stuck].last_credit[0];
       if (last_credit < stop_cycle - 2) last_credit = stop_cycle;
+
+      // A discard needs a packet. When none for the stuck output has arrived by the limit, the
+      // first to arrive must be discarded within 64 cycles of its header at the rx pins.
+      first_header = first_drained_header();
+      limit_cycle = last_credit + timeout + 64;
+      if (first_header != 0 && first_header + 64 > limit_cycle) limit_cycle = first_header + 64;
       metrics.push_back($sformatf(
-                        "METRIC %s %s port=%0d timeout=%0d first_drain_after_last_credit=%0d (seen at irq_o) target<=%0d %s",
+                        "METRIC %s %s port=%0d timeout=%0d first_drain_after_last_credit=%0d (seen at irq_o) first_discarded_header_after_last_credit=%0d target<=%0d %s",
                         cfg.name(), test_name, stuck, timeout, drain_irq_cycle - last_credit,
-                        timeout + 64, choose(drain_irq_cycle != 0 &&
-                                             drain_irq_cycle - last_credit <= timeout + 64,
-                                             "met", "MISSED")));
+                        longint'(first_header) - longint'(last_credit), limit_cycle - last_credit,
+                        choose(drain_irq_cycle != 0 && drain_irq_cycle <= limit_cycle, "met",
+                               "MISSED")));
       if (drain_irq_cycle == 0) begin
         dv_error($sformatf("port %0d: no drain seen at irq_o after its credits stopped", stuck));
-      end else if (drain_irq_cycle - last_credit > timeout + 64) begin
+      end else if (drain_irq_cycle > limit_cycle) begin
         dv_error($sformatf("port %0d: first drain seen %0d cycles after the last credit, limit %0d",
-                           stuck, drain_irq_cycle - last_credit, timeout + 64));
+                           stuck, drain_irq_cycle - last_credit, limit_cycle - last_credit));
       end
 
       // Rate of the other outputs

@@ -547,6 +547,8 @@ module tb_router #(
     // The link-down test keeps packets off their own input's output (no_loopback).
     bit no_loopback = 1'b0;
     bit no_ordered = 1'b0;
+    int avoid_port = -1;  // no packet may reach this output
+    okr_router_cfg avoid_tables;  // tables still to be committed, checked for avoid_port too
 
     function okr_packet random_packet(int unsigned in_port, int unsigned len);
       okr_packet pkt;
@@ -565,9 +567,18 @@ module tb_router #(
         if (pkt.pred.fate != FateDeliver) continue;
         if (spare_vc7 && Build == BuildClos && {tclass, mclass} == 3'd7) continue;
         if (no_loopback && pkt.pred.legal[in_port*NumVcs+:NumVcs] != '0) continue;
+        if (avoid_port >= 0 && !avoids(pkt, avoid_port)) continue;
         return pkt;
       end
       return null;
+    endfunction
+
+    function bit avoids(okr_packet pkt, int unsigned port);
+      okr_pred_t next;
+      if (pkt.pred.legal[port*NumVcs+:NumVcs] != '0) return 1'b0;
+      if (avoid_tables == null) return 1'b1;
+      next = avoid_tables.predict(pkt.in_port, pkt.in_vc, pkt.wire_header());
+      return next.fate == FateDeliver && next.legal[port*NumVcs+:NumVcs] == '0;
     endfunction
 
     function void send(okr_packet pkt);
@@ -1437,6 +1448,160 @@ module tb_router #(
         @(posedge clk);
       end
       drain_and_check();
+    endtask
+
+    // PORT RESET AND LINK-DOWN ACROSS A TABLE COMMIT
+    // One port is in port reset with its link down while the tables are rewritten and
+    // committed, and another port's link falls around the bank switch. Once the packets near
+    // the commit are out, every packet, including those of the port that was in reset, must
+    // take an output of the new tables.
+    bit quiet_port[NumPorts];
+    int watched_port = -1;
+    okr_router_cfg replaced_tables;
+    int unsigned moved_packets;  // from watched_port, with no legal output under replaced_tables
+
+    task commit_traffic(int unsigned load);
+      while (!traffic_stop) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (quiet_port[p] || rx_agents[p].queued() >= 3 || !rng.chance(load)) continue;
+          begin
+            okr_packet pkt;
+            okr_pred_t old_route;
+            pkt = random_packet(p, random_length());
+            if (pkt == null) continue;
+            send(pkt);
+            if (p != watched_port || replaced_tables == null) continue;
+            old_route = replaced_tables.predict(pkt.in_port, pkt.in_vc, pkt.wire_header());
+            if ((old_route.legal & pkt.pred.legal) == '0) moved_packets++;
+          end
+        end
+        @(posedge clk);
+      end
+    endtask
+
+    // A packet still on its way that may take the port, under either set of tables
+    function bit pending_at(int unsigned port);
+      foreach (sb.pkts[id]) begin
+        okr_packet pkt;
+        pkt = sb.pkts[id];
+        if (pkt.pred.fate != FateDeliver || pkt.done) continue;
+        if (pkt.started ? pkt.out_port == port : !avoids(pkt, port)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    task test_commit_port_reset();
+      int unsigned victim;
+      int unsigned downed;
+      int unsigned waited;
+      int unsigned bank;
+      okr_router_cfg previous;
+      okr_router_cfg upcoming;
+      build_env(1'b1);
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      no_ordered = 1'b1;
+      victim = rng.below(NumPorts);
+      downed = other_port(victim);
+      for (int p = 0; p < NumPorts; p++) begin
+        quiet_port[p] = 1'b0;
+        rx_agents[p].gap_percent = rng.range(0, 10);
+        rx_agents[p].max_active = rng.range(1, 3);
+        tx_agents[p].policy = CreditDelay;
+        tx_agents[p].delay_max = rng.range(0, 20);
+      end
+      traffic_stop = 1'b0;
+      fork
+        commit_traffic(60);
+      join_none
+      wait_cycles(rng.range(300, 800));
+
+      // Nothing more for the victim's output under the present tables or the next, and the
+      // victim itself goes quiet
+      upcoming = new cfg;
+      upcoming.remap_tables(rng);
+      avoid_tables = upcoming;
+      avoid_port = victim;
+      quiet_port[victim] = 1'b1;
+      waited = 0;
+      while ((pending_at(victim) || !rx_agents[victim].idle() || !rx_agents[victim].credits_home() ||
+              !tx_agents[victim].credits_home()) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited == 20000) dv_error($sformatf("port %0d did not go quiet before its port reset", victim));
+
+      // Port reset, then the link layer drops the link
+      rx_agents[victim].ready_may_fall = 1'b1;
+      apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h01});
+      wait_cycles(2);
+      rx_agents[victim].want_up = 1'b0;
+      wait_cycles(rng.range(4, 40));
+      $display("tb_router: cycle %0d port %0d in port reset, commit starts", cycle, victim);
+
+      // Commit, with a link-down at another port close to the bank switch
+      previous = new cfg;
+      cfg.take_tables(upcoming);
+      sb.old_cfg = previous;
+      sb.widen_pending();
+      write_tables();
+      fork
+        begin
+          wait_cycles(rng.range(0, 40));
+          rx_agents[downed].want_up = 1'b0;
+          $display("tb_router: cycle %0d link down at port %0d", cycle, downed);
+          wait_cycles(rng.range(5, 100));
+          rx_agents[downed].want_up = 1'b1;
+        end
+      join_none
+      apb_read(AddrTableBank, bank);
+      apb_write(AddrTableBank, 32'(!bank[0]));
+      write_tables();
+      apb_read_expect(AddrTableBank, 32'h1, 32'(!bank[0]), "TABLE_BANK after the commit");
+      check_tables(4);
+      commit_mark = sb.next_id - 1;
+      $display("tb_router: cycle %0d commit written, packets up to %0d may use either table", cycle,
+               commit_mark);
+
+      // The victim comes back and sends again
+      wait_cycles(rng.range(0, 200));
+      apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h00});
+      rx_agents[victim].want_up = 1'b1;
+      wait_link(victim, 2000);
+      rx_agents[victim].ready_may_fall = 1'b0;
+      wait_link(downed, 5000);
+      avoid_port = -1;
+      avoid_tables = null;
+      quiet_port[victim] = 1'b0;
+
+      // Only the new tables once every packet near the commit is out
+      waited = 0;
+      while (sb.older_pending(commit_mark) && waited < 50000) begin
+        @(posedge clk);
+        waited++;
+      end
+      sb.old_cfg = null;
+      $display("tb_router: cycle %0d every packet near the commit is out", cycle);
+      moved_packets = 0;
+      watched_port = victim;
+      replaced_tables = previous;
+      wait_cycles(3000);
+      traffic_stop = 1'b1;
+      wait_cycles(2);
+
+      // A good packet may only be lost by being cut at the pins
+      wait_settled();
+      check_none_unseen();
+      sb.settle_lost();
+      if (sb.lost_total != 0) dv_error($sformatf("%0d good packets lost", sb.lost_total));
+      for (int p = 0; p < NumPorts; p++) sb.link_downs[p] = 0;
+      wait_cycles(32);
+      drain_and_check();
+      metrics.push_back($sformatf(
+                        "METRIC %s commit_port_reset victim=%0d link_down_port=%0d cut_at_pins=%0d delivered=%0d victim_packets_off_old_tables=%0d",
+                        cfg.name(), victim, downed, total_tx_cut(), sb.delivered_pkts, moved_packets));
     endtask
 
     // Every other input sends to one output at full load, and each must be served. Each input
@@ -5011,6 +5176,7 @@ module tb_router #(
       "excess_credit": tests.test_excess_credit();
       "commit_race": tests.test_commit_race(1'b0);
       "commit_rewrite": tests.test_commit_race(1'b1);
+      "commit_port_reset": tests.test_commit_port_reset();
       "reservation_boundary": tests.test_reservation_boundary();
       "log_lost": tests.test_log_lost();
       "adaptive_detour": tests.test_adaptive_detour();

@@ -359,6 +359,12 @@ package okr_tlm_pkg;
       end
     endfunction
 
+    function void take_tables(okr_router_cfg source);
+      group_table = source.group_table;
+      switch_table = source.switch_table;
+      term_table = source.term_table;
+    endfunction
+
     function bit [EntryW-1:0] remap_entry(bit [EntryW-1:0] entry, okr_rng rng);
       int unsigned cand0;
       int unsigned cand1;

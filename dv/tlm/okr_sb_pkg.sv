@@ -193,7 +193,8 @@ package okr_sb_pkg;
 
     // STUCK OUTPUT
     // A packet whose only output was stuck and that never arrived was discarded by the
-    // watchdog, and is counted at that output.
+    // watchdog, and is counted at that output. One cut at its input by a link-down is counted
+    // there instead.
     function void mark_stuck(int unsigned port);
       stuck_port[port] = 1'b1;
       foreach (pkts[id]) begin
@@ -211,7 +212,7 @@ package okr_sb_pkg;
       foreach (pkts[id]) begin
         okr_packet pkt;
         pkt = pkts[id];
-        if (!pkt.may_drain || pkt.started || pkt.done) continue;
+        if (pkt.pred.fate != FateDeliver || !pkt.may_drain || pkt.started || pkt.done) continue;
         for (int p = 0; p < cfg.ports; p++) begin
           if (pkt.pred.legal[p*NumVcs+:NumVcs] != '0) begin
             drained[p]++;

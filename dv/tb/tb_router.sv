@@ -2207,6 +2207,92 @@ module tb_router #(
       drain_and_check();
     endtask
 
+    // STUCK OUTPUT WITH LINK FLAPS
+    // An output whose neighbor returns no credits drains while its link goes down and comes
+    // back several times, and another port's link flaps too. The neighbor pays no advertisement
+    // either, so after each link-up nothing may start at the stuck output and its VC drains
+    // again. Once the neighbor resumes, every packet for another output must have been
+    // delivered, and each packet for the stuck output delivered, cut at the pins or drained.
+    task flap_traffic(int unsigned stuck, int unsigned load, bit [63:0] traffic_seed);
+      okr_rng traffic_rng;
+      traffic_rng = new(traffic_seed);
+      while (!traffic_stop) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          int unsigned out_port;
+          int unsigned len;
+          if (rx_agents[p].queued() >= 4 || traffic_rng.below(500) >= load) continue;
+          out_port = traffic_rng.below(NumPorts);
+          len = traffic_rng.below(3) == 0 ? 1 : (traffic_rng.chance(50) ? 5 : 9);
+          send(uniform_packet(p, out_port, len, out_port == stuck));
+        end
+        @(posedge clk);
+      end
+    endtask
+
+    task flap_link(int unsigned port);
+      rx_agents[port].want_up = 1'b0;
+      $display("tb_router: cycle %0d link down at port %0d", cycle, port);
+      wait_cycles(rng.range(10, 90));
+      rx_agents[port].want_up = 1'b1;
+      wait_link(port, 100);
+      $display("tb_router: cycle %0d link up at port %0d", cycle, port);
+    endtask
+
+    task test_stuck_flap();
+      int unsigned stuck;
+      int unsigned other;
+      int unsigned flaps;
+      bit [31:0] drained;
+      build_env(1'b0);
+      stuck = rng.below(NumPorts);
+      other = other_port(stuck);
+      cfg.wdog_timeout[stuck] = 256;
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      for (int p = 0; p < NumPorts; p++) begin
+        rx_agents[p].gap_percent = 0;
+        rx_agents[p].max_active = 1;
+      end
+      traffic_stop = 1'b0;
+      fork
+        flap_traffic(stuck, 40, rng.next64());
+      join_none
+      wait_cycles(1000);
+
+      // The neighbor stops, and the links flap before, in and after the drains
+      sb.mark_stuck(stuck);
+      tx_agents[stuck].policy = CreditStop;
+      flaps = rng.range(3, 5);
+      for (int round = 0; round < int'(flaps); round++) begin
+        wait_cycles(rng.range(50, 700));
+        flap_link(stuck);
+        if (round == 1) flap_link(other);
+      end
+      wait_cycles(rng.range(400, 1000));
+      traffic_stop = 1'b1;
+      wait_cycles(2);
+
+      // The neighbor resumes and whatever is left is delivered
+      apb_read(port_addr(stuck, OffCountCause + 4 * CauseDrain), drained);
+      if (drained == 0) dv_error($sformatf("port %0d: nothing drained while its neighbor was stuck", stuck));
+      tx_agents[stuck].policy = CreditImmediate;
+      wait_settled();
+      wait_cycles(500);
+      sb.settle_drained();
+      check_none_unseen();
+      sb.settle_lost();
+      if (sb.lost_total != 0) dv_error($sformatf("%0d good packets lost", sb.lost_total));
+      for (int p = 0; p < NumPorts; p++) sb.link_downs[p] = 0;
+      wait_cycles(32);
+      drain_and_check();
+      metrics.push_back($sformatf(
+                        "METRIC %s stuck_flap port=%0d flaps=%0d other_port=%0d drained=%0d cut_at_pins=%0d delivered=%0d",
+                        cfg.name(), stuck, flaps, other, sb.drained[stuck], total_tx_cut(),
+                        sb.delivered_pkts));
+    endtask
+
     // Waits until the rx models are idle and no packet has come out for a while.
     task wait_settled();
       int unsigned quiet;
@@ -5167,6 +5253,7 @@ module tb_router #(
       "stuck_output": tests.test_stuck_output(okr_router_tests::StuckCredits);
       "stuck_link_down": tests.test_stuck_output(okr_router_tests::StuckLinkDown);
       "stuck_resume": tests.test_stuck_output(okr_router_tests::StuckResume);
+      "stuck_flap": tests.test_stuck_flap();
       "csr_errors": tests.test_csr_errors();
       "ecc_inject": tests.test_ecc_inject();
       "irq": tests.test_irq();

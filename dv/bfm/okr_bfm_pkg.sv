@@ -388,6 +388,8 @@ package okr_bfm_pkg;
     longint unsigned flits_seen;
     longint unsigned pkts_seen;
     longint unsigned last_credit    [NumVcs];
+    int              unpaid_after_credit[NumVcs];  // flits still held after the last return
+    longint unsigned flit_after_credit  [NumVcs];  // first flit taken after it, 0 for none
     advertise_e      advertise;
     int              owed        [NumVcs];  // advertisement not yet paid, part of held
     int unsigned     owed_pointer;
@@ -423,7 +425,11 @@ package okr_bfm_pkg;
       port = port_index;
       sb   = scoreboard;
       rng  = new(seed ^ (64'(port_index) << 32) ^ 64'h54580000);
-      foreach (last_credit[v]) last_credit[v] = 0;
+      foreach (last_credit[v]) begin
+        last_credit[v] = 0;
+        unpaid_after_credit[v] = 0;
+        flit_after_credit[v] = 0;
+      end
       policy = CreditImmediate;
       delay_min = 0;
       delay_max = 0;
@@ -535,6 +541,12 @@ package okr_bfm_pkg;
       return 1'b1;
     endfunction
 
+    function void note_return(int unsigned vc, longint unsigned cycle);
+      last_credit[vc] = cycle;
+      unpaid_after_credit[vc] = held[vc] - owed[vc];
+      flit_after_credit[vc] = 0;
+    endfunction
+
     function bit credits_home();
       for (int v = 0; v < NumVcs; v++) if (held[v] != 0) return 1'b0;
       return 1'b1;
@@ -550,6 +562,7 @@ package okr_bfm_pkg;
       int shared_used;
       longint unsigned when;
       vc = flit.vc;
+      if (flit_after_credit[vc] == 0) flit_after_credit[vc] = cycle;
       if (flit.poison) dv_error($sformatf("tx %0d vc %0d: poison set on a tx flit", port, vc));
 
       // A packet kept at the link-down starts again whole, before any other packet
@@ -728,7 +741,7 @@ package okr_bfm_pkg;
         credit.count = 4'(held[vc] + int'(excess_count));
         held[vc] = 0;
         due[vc].delete();
-        last_credit[vc] = cycle;
+        note_return(vc, cycle);
         excess_sent_vc = excess_vc;
         excess_vc = -1;
         excess_events++;
@@ -747,7 +760,7 @@ package okr_bfm_pkg;
         credit.valid = 1'b1;
         credit.vc = 3'(vc);
         credit.count = 4'(count);
-        last_credit[vc] = cycle;
+        note_return(vc, cycle);
         return;
       end
 
@@ -763,7 +776,7 @@ package okr_bfm_pkg;
           credit.valid = 1'b1;
           credit.vc = 3'(vc);
           credit.count = 4'(count);
-          last_credit[vc] = cycle;
+          note_return(vc, cycle);
           return_pointer = (vc + 1) % NumVcs;
           if (policy == CreditRate) next_rate = cycle + rate_period;
           break;

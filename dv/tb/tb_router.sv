@@ -2049,13 +2049,34 @@ module tb_router #(
             int unsigned out_port;
             out_port = rng.below(NumPorts);
             if (skip_stuck_input && p == stuck) continue;
-            send(uniform_packet(p, out_port, mix_length(), out_port == stuck));
+            begin
+              okr_packet pkt;
+              pkt = uniform_packet(p, out_port, mix_length(), out_port == stuck);
+              send(pkt);
+              if (out_port == stuck) stuck_packets.push_back(pkt);
+            end
           end
         end
         @(posedge clk);
       end
       rng = saved;
     endtask
+
+    okr_packet stuck_packets[$];  // every packet sent to the stuck output
+
+    // Header cycle at the rx pins of the earliest packet for the stuck output that had not
+    // reached its tx pins by the given cycle. Zero when there is none.
+    function longint unsigned first_waiting_header(longint unsigned since);
+      longint unsigned first;
+      first = 0;
+      foreach (stuck_packets[i]) begin
+        okr_packet pkt;
+        pkt = stuck_packets[i];
+        if (pkt.hdr_cycle == 0 || (pkt.started && pkt.out_cycle <= since)) continue;
+        if (first == 0 || pkt.hdr_cycle < first) first = pkt.hdr_cycle;
+      end
+      return first;
+    endfunction
 
     // Header cycle of the earliest packet that only the stuck output could take and that never
     // started, which is the first one its drain discards. Zero when there is none.
@@ -2083,6 +2104,10 @@ module tb_router #(
       longint unsigned last_credit;
       longint unsigned resume_cycle;
       longint unsigned credit_before_resume;
+      int unsigned unpaid;
+      longint unsigned next_flit;
+      longint unsigned waiting_header;
+      longint unsigned timer_start;
       longint unsigned first_header;
       longint unsigned limit_cycle;
       bit [63:0] traffic_seed;
@@ -2136,6 +2161,8 @@ module tb_router #(
             while (drain_irq_cycle == 0 && cycle < stop_cycle + 4 * timeout) @(posedge clk);
             wait_cycles(rng.range(1, 24));
             credit_before_resume = tx_agents[stuck].last_credit[0];
+            unpaid = tx_agents[stuck].unpaid_after_credit[0];
+            next_flit = tx_agents[stuck].flit_after_credit[0];
             tx_agents[stuck].policy = CreditImmediate;
             resume_cycle = cycle;
           end
@@ -2146,17 +2173,34 @@ module tb_router #(
       drain_watch_stop = 1'b1;
       wait_cycles(16);
       last_credit = mode == StuckResume ? credit_before_resume : tx_agents[stuck].last_credit[0];
+      if (mode != StuckResume) begin
+        unpaid = tx_agents[stuck].unpaid_after_credit[0];
+        next_flit = tx_agents[stuck].flit_after_credit[0];
+      end
       if (last_credit < stop_cycle - 2) last_credit = stop_cycle;
+
+      // The timer runs from the last return only if flits were still unpaid then. Otherwise it
+      // starts with the next flit at the pins or with a packet waiting for the output, taken
+      // here at its header at the rx pins.
+      timer_start = last_credit;
+      if (unpaid == 0) begin
+        waiting_header = first_waiting_header(last_credit);
+        timer_start = next_flit;
+        if (waiting_header != 0 && (timer_start == 0 || waiting_header < timer_start))
+          timer_start = waiting_header;
+        if (timer_start < last_credit) timer_start = last_credit;
+      end
 
       // A discard needs a packet. When none for the stuck output has arrived by the limit, the
       // first to arrive must be discarded within 64 cycles of its header at the rx pins.
       first_header = first_drained_header();
-      limit_cycle = last_credit + timeout + 64;
+      limit_cycle = timer_start + timeout + 64;
       if (first_header != 0 && first_header + 64 > limit_cycle) limit_cycle = first_header + 64;
       metrics.push_back($sformatf(
-                        "METRIC %s %s port=%0d timeout=%0d first_drain_after_last_credit=%0d (seen at irq_o) first_discarded_header_after_last_credit=%0d target<=%0d %s",
+                        "METRIC %s %s port=%0d timeout=%0d first_drain_after_last_credit=%0d (seen at irq_o) timer_start_after_last_credit=%0d first_discarded_header_after_last_credit=%0d target<=%0d %s",
                         cfg.name(), test_name, stuck, timeout, drain_irq_cycle - last_credit,
-                        longint'(first_header) - longint'(last_credit), limit_cycle - last_credit,
+                        timer_start - last_credit, longint'(first_header) - longint'(last_credit),
+                        limit_cycle - last_credit,
                         choose(drain_irq_cycle != 0 && drain_irq_cycle <= limit_cycle, "met",
                                "MISSED")));
       if (drain_irq_cycle == 0) begin

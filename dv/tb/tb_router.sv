@@ -570,6 +570,8 @@ module tb_router #(
     // The link-down test keeps packets off their own input's output (no_loopback).
     bit no_loopback = 1'b0;
     bit no_ordered = 1'b0;
+    int avoid_port = -1;  // no packet may reach this output
+    okr_router_cfg avoid_tables;  // tables still to be committed, checked for avoid_port too
 
     function okr_packet random_packet(int unsigned in_port, int unsigned len);
       okr_packet pkt;
@@ -588,9 +590,18 @@ module tb_router #(
         if (pkt.pred.fate != FateDeliver) continue;
         if (spare_vc7 && Build == BuildClos && {tclass, mclass} == 3'd7) continue;
         if (no_loopback && pkt.pred.legal[in_port*NumVcs+:NumVcs] != '0) continue;
+        if (avoid_port >= 0 && !avoids(pkt, avoid_port)) continue;
         return pkt;
       end
       return null;
+    endfunction
+
+    function bit avoids(okr_packet pkt, int unsigned port);
+      okr_pred_t next;
+      if (pkt.pred.legal[port*NumVcs+:NumVcs] != '0) return 1'b0;
+      if (avoid_tables == null) return 1'b1;
+      next = avoid_tables.predict(pkt.in_port, pkt.in_vc, pkt.wire_header());
+      return next.fate == FateDeliver && next.legal[port*NumVcs+:NumVcs] == '0;
     endfunction
 
     function void send(okr_packet pkt);
@@ -1462,6 +1473,160 @@ module tb_router #(
       drain_and_check();
     endtask
 
+    // PORT RESET AND LINK-DOWN ACROSS A TABLE COMMIT
+    // One port is in port reset with its link down while the tables are rewritten and
+    // committed, and another port's link falls around the bank switch. Once the packets near
+    // the commit are out, every packet, including those of the port that was in reset, must
+    // take an output of the new tables.
+    bit quiet_port[NumPorts];
+    int watched_port = -1;
+    okr_router_cfg replaced_tables;
+    int unsigned moved_packets;  // from watched_port, with no legal output under replaced_tables
+
+    task commit_traffic(int unsigned load);
+      while (!traffic_stop) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (quiet_port[p] || rx_agents[p].queued() >= 3 || !rng.chance(load)) continue;
+          begin
+            okr_packet pkt;
+            okr_pred_t old_route;
+            pkt = random_packet(p, random_length());
+            if (pkt == null) continue;
+            send(pkt);
+            if (p != watched_port || replaced_tables == null) continue;
+            old_route = replaced_tables.predict(pkt.in_port, pkt.in_vc, pkt.wire_header());
+            if ((old_route.legal & pkt.pred.legal) == '0) moved_packets++;
+          end
+        end
+        @(posedge clk);
+      end
+    endtask
+
+    // A packet still on its way that may take the port, under either set of tables
+    function bit pending_at(int unsigned port);
+      foreach (sb.pkts[id]) begin
+        okr_packet pkt;
+        pkt = sb.pkts[id];
+        if (pkt.pred.fate != FateDeliver || pkt.done) continue;
+        if (pkt.started ? pkt.out_port == port : !avoids(pkt, port)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    task test_commit_port_reset();
+      int unsigned victim;
+      int unsigned downed;
+      int unsigned waited;
+      int unsigned bank;
+      okr_router_cfg previous;
+      okr_router_cfg upcoming;
+      build_env(1'b1);
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      no_ordered = 1'b1;
+      victim = rng.below(NumPorts);
+      downed = other_port(victim);
+      for (int p = 0; p < NumPorts; p++) begin
+        quiet_port[p] = 1'b0;
+        rx_agents[p].gap_percent = rng.range(0, 10);
+        rx_agents[p].max_active = rng.range(1, 3);
+        tx_agents[p].policy = CreditDelay;
+        tx_agents[p].delay_max = rng.range(0, 20);
+      end
+      traffic_stop = 1'b0;
+      fork
+        commit_traffic(60);
+      join_none
+      wait_cycles(rng.range(300, 800));
+
+      // Nothing more for the victim's output under the present tables or the next, and the
+      // victim itself goes quiet
+      upcoming = new cfg;
+      upcoming.remap_tables(rng);
+      avoid_tables = upcoming;
+      avoid_port = victim;
+      quiet_port[victim] = 1'b1;
+      waited = 0;
+      while ((pending_at(victim) || !rx_agents[victim].idle() || !rx_agents[victim].credits_home() ||
+              !tx_agents[victim].credits_home()) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited == 20000) dv_error($sformatf("port %0d did not go quiet before its port reset", victim));
+
+      // Port reset, then the link layer drops the link
+      rx_agents[victim].ready_may_fall = 1'b1;
+      apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h01});
+      wait_cycles(2);
+      rx_agents[victim].want_up = 1'b0;
+      wait_cycles(rng.range(4, 40));
+      $display("tb_router: cycle %0d port %0d in port reset, commit starts", cycle, victim);
+
+      // Commit, with a link-down at another port close to the bank switch
+      previous = new cfg;
+      cfg.take_tables(upcoming);
+      sb.old_cfg = previous;
+      sb.widen_pending();
+      write_tables();
+      fork
+        begin
+          wait_cycles(rng.range(0, 40));
+          rx_agents[downed].want_up = 1'b0;
+          $display("tb_router: cycle %0d link down at port %0d", cycle, downed);
+          wait_cycles(rng.range(5, 100));
+          rx_agents[downed].want_up = 1'b1;
+        end
+      join_none
+      apb_read(AddrTableBank, bank);
+      apb_write(AddrTableBank, 32'(!bank[0]));
+      write_tables();
+      apb_read_expect(AddrTableBank, 32'h1, 32'(!bank[0]), "TABLE_BANK after the commit");
+      check_tables(4);
+      commit_mark = sb.next_id - 1;
+      $display("tb_router: cycle %0d commit written, packets up to %0d may use either table", cycle,
+               commit_mark);
+
+      // The victim comes back and sends again
+      wait_cycles(rng.range(0, 200));
+      apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h00});
+      rx_agents[victim].want_up = 1'b1;
+      wait_link(victim, 2000);
+      rx_agents[victim].ready_may_fall = 1'b0;
+      wait_link(downed, 5000);
+      avoid_port = -1;
+      avoid_tables = null;
+      quiet_port[victim] = 1'b0;
+
+      // Only the new tables once every packet near the commit is out
+      waited = 0;
+      while (sb.older_pending(commit_mark) && waited < 50000) begin
+        @(posedge clk);
+        waited++;
+      end
+      sb.old_cfg = null;
+      $display("tb_router: cycle %0d every packet near the commit is out", cycle);
+      moved_packets = 0;
+      watched_port = victim;
+      replaced_tables = previous;
+      wait_cycles(3000);
+      traffic_stop = 1'b1;
+      wait_cycles(2);
+
+      // A good packet may only be lost by being cut at the pins
+      wait_settled();
+      check_none_unseen();
+      sb.settle_lost();
+      if (sb.lost_total != 0) dv_error($sformatf("%0d good packets lost", sb.lost_total));
+      for (int p = 0; p < NumPorts; p++) sb.link_downs[p] = 0;
+      wait_cycles(32);
+      drain_and_check();
+      metrics.push_back($sformatf(
+                        "METRIC %s commit_port_reset victim=%0d link_down_port=%0d cut_at_pins=%0d delivered=%0d victim_packets_off_old_tables=%0d",
+                        cfg.name(), victim, downed, total_tx_cut(), sb.delivered_pkts, moved_packets));
+    endtask
+
     // Every other input sends to one output at full load, and each must be served. Each input
     // must get at least half of its fair share of the output. The gap check is a testbench
     // bound, not one of the specification: between two packets of one input, the output
@@ -1907,13 +2072,50 @@ module tb_router #(
             int unsigned out_port;
             out_port = rng.below(NumPorts);
             if (skip_stuck_input && p == stuck) continue;
-            send(uniform_packet(p, out_port, mix_length(), out_port == stuck));
+            begin
+              okr_packet pkt;
+              pkt = uniform_packet(p, out_port, mix_length(), out_port == stuck);
+              send(pkt);
+              if (out_port == stuck) stuck_packets.push_back(pkt);
+            end
           end
         end
         @(posedge clk);
       end
       rng = saved;
     endtask
+
+    okr_packet stuck_packets[$];  // every packet sent to the stuck output
+
+    // Header cycle at the rx pins of the earliest packet for the stuck output that had not
+    // reached its tx pins by the given cycle. Zero when there is none.
+    function longint unsigned first_waiting_header(longint unsigned since);
+      longint unsigned first;
+      first = 0;
+      foreach (stuck_packets[i]) begin
+        okr_packet pkt;
+        pkt = stuck_packets[i];
+        if (pkt.hdr_cycle == 0 || (pkt.started && pkt.out_cycle <= since)) continue;
+        if (first == 0 || pkt.hdr_cycle < first) first = pkt.hdr_cycle;
+      end
+      return first;
+    endfunction
+
+    // Header cycle of the earliest packet that only the stuck output could take and that never
+    // started, which is the first one its drain discards. Zero when there is none.
+    function longint unsigned first_drained_header();
+      longint unsigned first;
+      first = 0;
+      foreach (sb.pkts[id]) begin
+        okr_packet pkt;
+        pkt = sb.pkts[id];
+        if (pkt.pred.fate != FateDeliver || !pkt.may_drain || pkt.started || pkt.done ||
+            pkt.hdr_cycle == 0)
+          continue;
+        if (first == 0 || pkt.hdr_cycle < first) first = pkt.hdr_cycle;
+      end
+      return first;
+    endfunction
 
     task test_stuck_output(stuck_mode_e mode);
       int unsigned stuck;
@@ -1925,6 +2127,12 @@ module tb_router #(
       longint unsigned last_credit;
       longint unsigned resume_cycle;
       longint unsigned credit_before_resume;
+      int unsigned unpaid;
+      longint unsigned next_flit;
+      longint unsigned waiting_header;
+      longint unsigned timer_start;
+      longint unsigned first_header;
+      longint unsigned limit_cycle;
       bit [63:0] traffic_seed;
       bit skip_input;
       int worst;
@@ -1976,6 +2184,8 @@ module tb_router #(
             while (drain_irq_cycle == 0 && cycle < stop_cycle + 4 * timeout) @(posedge clk);
             wait_cycles(rng.range(1, 24));
             credit_before_resume = tx_agents[stuck].last_credit[0];
+            unpaid = tx_agents[stuck].unpaid_after_credit[0];
+            next_flit = tx_agents[stuck].flit_after_credit[0];
             tx_agents[stuck].policy = CreditImmediate;
             resume_cycle = cycle;
           end
@@ -1986,18 +2196,41 @@ module tb_router #(
       drain_watch_stop = 1'b1;
       wait_cycles(16);
       last_credit = mode == StuckResume ? credit_before_resume : tx_agents[stuck].last_credit[0];
+      if (mode != StuckResume) begin
+        unpaid = tx_agents[stuck].unpaid_after_credit[0];
+        next_flit = tx_agents[stuck].flit_after_credit[0];
+      end
       if (last_credit < stop_cycle - 2) last_credit = stop_cycle;
+
+      // The timer runs from the last return only if flits were still unpaid then. Otherwise it
+      // starts with the next flit at the pins or with a packet waiting for the output, taken
+      // here at its header at the rx pins.
+      timer_start = last_credit;
+      if (unpaid == 0) begin
+        waiting_header = first_waiting_header(last_credit);
+        timer_start = next_flit;
+        if (waiting_header != 0 && (timer_start == 0 || waiting_header < timer_start))
+          timer_start = waiting_header;
+        if (timer_start < last_credit) timer_start = last_credit;
+      end
+
+      // A discard needs a packet. When none for the stuck output has arrived by the limit, the
+      // first to arrive must be discarded within 64 cycles of its header at the rx pins.
+      first_header = first_drained_header();
+      limit_cycle = timer_start + timeout + 64;
+      if (first_header != 0 && first_header + 64 > limit_cycle) limit_cycle = first_header + 64;
       metrics.push_back($sformatf(
-                        "METRIC %s %s port=%0d timeout=%0d first_drain_after_last_credit=%0d (seen at irq_o) target<=%0d %s",
+                        "METRIC %s %s port=%0d timeout=%0d first_drain_after_last_credit=%0d (seen at irq_o) timer_start_after_last_credit=%0d first_discarded_header_after_last_credit=%0d target<=%0d %s",
                         cfg.name(), test_name, stuck, timeout, drain_irq_cycle - last_credit,
-                        timeout + 64, choose(drain_irq_cycle != 0 &&
-                                             drain_irq_cycle - last_credit <= timeout + 64,
-                                             "met", "MISSED")));
+                        timer_start - last_credit, longint'(first_header) - longint'(last_credit),
+                        limit_cycle - last_credit,
+                        choose(drain_irq_cycle != 0 && drain_irq_cycle <= limit_cycle, "met",
+                               "MISSED")));
       if (drain_irq_cycle == 0) begin
         dv_error($sformatf("port %0d: no drain seen at irq_o after its credits stopped", stuck));
-      end else if (drain_irq_cycle - last_credit > timeout + 64) begin
+      end else if (drain_irq_cycle > limit_cycle) begin
         dv_error($sformatf("port %0d: first drain seen %0d cycles after the last credit, limit %0d",
-                           stuck, drain_irq_cycle - last_credit, timeout + 64));
+                           stuck, drain_irq_cycle - last_credit, limit_cycle - last_credit));
       end
 
       // Rate of the other outputs
@@ -2039,6 +2272,92 @@ module tb_router #(
       sb.link_downs[stuck] = 0;
       apb_write(AddrIrqEnable, 32'h0);
       drain_and_check();
+    endtask
+
+    // STUCK OUTPUT WITH LINK FLAPS
+    // An output whose neighbor returns no credits drains while its link goes down and comes
+    // back several times, and another port's link flaps too. The neighbor pays no advertisement
+    // either, so after each link-up nothing may start at the stuck output and its VC drains
+    // again. Once the neighbor resumes, every packet for another output must have been
+    // delivered, and each packet for the stuck output delivered, cut at the pins or drained.
+    task flap_traffic(int unsigned stuck, int unsigned load, bit [63:0] traffic_seed);
+      okr_rng traffic_rng;
+      traffic_rng = new(traffic_seed);
+      while (!traffic_stop) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          int unsigned out_port;
+          int unsigned len;
+          if (rx_agents[p].queued() >= 4 || traffic_rng.below(500) >= load) continue;
+          out_port = traffic_rng.below(NumPorts);
+          len = traffic_rng.below(3) == 0 ? 1 : (traffic_rng.chance(50) ? 5 : 9);
+          send(uniform_packet(p, out_port, len, out_port == stuck));
+        end
+        @(posedge clk);
+      end
+    endtask
+
+    task flap_link(int unsigned port);
+      rx_agents[port].want_up = 1'b0;
+      $display("tb_router: cycle %0d link down at port %0d", cycle, port);
+      wait_cycles(rng.range(10, 90));
+      rx_agents[port].want_up = 1'b1;
+      wait_link(port, 100);
+      $display("tb_router: cycle %0d link up at port %0d", cycle, port);
+    endtask
+
+    task test_stuck_flap();
+      int unsigned stuck;
+      int unsigned other;
+      int unsigned flaps;
+      bit [31:0] drained;
+      build_env(1'b0);
+      stuck = rng.below(NumPorts);
+      other = other_port(stuck);
+      cfg.wdog_timeout[stuck] = 256;
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      for (int p = 0; p < NumPorts; p++) begin
+        rx_agents[p].gap_percent = 0;
+        rx_agents[p].max_active = 1;
+      end
+      traffic_stop = 1'b0;
+      fork
+        flap_traffic(stuck, 40, rng.next64());
+      join_none
+      wait_cycles(1000);
+
+      // The neighbor stops, and the links flap before, in and after the drains
+      sb.mark_stuck(stuck);
+      tx_agents[stuck].policy = CreditStop;
+      flaps = rng.range(3, 5);
+      for (int round = 0; round < int'(flaps); round++) begin
+        wait_cycles(rng.range(50, 700));
+        flap_link(stuck);
+        if (round == 1) flap_link(other);
+      end
+      wait_cycles(rng.range(400, 1000));
+      traffic_stop = 1'b1;
+      wait_cycles(2);
+
+      // The neighbor resumes and whatever is left is delivered
+      apb_read(port_addr(stuck, OffCountCause + 4 * CauseDrain), drained);
+      if (drained == 0) dv_error($sformatf("port %0d: nothing drained while its neighbor was stuck", stuck));
+      tx_agents[stuck].policy = CreditImmediate;
+      wait_settled();
+      wait_cycles(500);
+      sb.settle_drained();
+      check_none_unseen();
+      sb.settle_lost();
+      if (sb.lost_total != 0) dv_error($sformatf("%0d good packets lost", sb.lost_total));
+      for (int p = 0; p < NumPorts; p++) sb.link_downs[p] = 0;
+      wait_cycles(32);
+      drain_and_check();
+      metrics.push_back($sformatf(
+                        "METRIC %s stuck_flap port=%0d flaps=%0d other_port=%0d drained=%0d cut_at_pins=%0d delivered=%0d",
+                        cfg.name(), stuck, flaps, other, sb.drained[stuck], total_tx_cut(),
+                        sb.delivered_pkts));
     endtask
 
     // Waits until the rx models are idle and no packet has come out for a while.
@@ -5801,6 +6120,7 @@ module tb_router #(
       "stuck_output": tests.test_stuck_output(okr_router_tests::StuckCredits);
       "stuck_link_down": tests.test_stuck_output(okr_router_tests::StuckLinkDown);
       "stuck_resume": tests.test_stuck_output(okr_router_tests::StuckResume);
+      "stuck_flap": tests.test_stuck_flap();
       "csr_errors": tests.test_csr_errors();
       "ecc_inject": tests.test_ecc_inject();
       "irq": tests.test_irq();
@@ -5810,6 +6130,7 @@ module tb_router #(
       "excess_credit": tests.test_excess_credit();
       "commit_race": tests.test_commit_race(1'b0);
       "commit_rewrite": tests.test_commit_race(1'b1);
+      "commit_port_reset": tests.test_commit_port_reset();
       "reservation_boundary": tests.test_reservation_boundary();
       "log_lost": tests.test_log_lost();
       "adaptive_detour": tests.test_adaptive_detour();

@@ -1462,7 +1462,18 @@ module tb_route #(
     for (int phase = 0; phase < 4; phase++) begin
       drain();
       if (phase > 0) random_roles();
-      if (Build == BuildClos) gcfg.clos_level = phase[1:0];
+
+      // The hash spreads the Clos flows over the up ports, so a phase keeps at least two
+      if (Build == BuildClos) begin
+        int ups[$];
+        up_ports(ups);
+        while (ups.size() < 2) begin
+          gcfg.roles[random_port()] = RoleUp;
+          up_ports(ups);
+        end
+        cfg.role = role_of(int'(port_num));
+        gcfg.clos_level = phase[1:0];
+      end
       hash_phase(passes);
     end
   endtask

@@ -319,9 +319,29 @@ on seed 1.
        link goes down and stays down (``stuck_link_down``), or it stops and
        resumes 1 to 24 cycles after the first drain (``stuck_resume``). With
        ``WDOG_TIMEOUT`` at 256, the first drain must show at ``irq_o`` within
-       the timeout plus 64 cycles of the last credit. In the first two forms
+       the timeout plus 64 cycles of the cycle in which the watchdog can
+       start. That is the last credit if flits were still unpaid then, and
+       otherwise the next flit at the tx pins or the header at the rx pins of
+       the next packet for that output, whichever comes first. A packet that
+       arrives after that limit must be discarded within 64 cycles of its
+       header. In the first two forms
        each other output must carry within 5% of its flits in a fault-free
        window of 10,000 cycles with the same traffic.
+   * - ``stuck_flap``
+     - radix 4 only
+     - A stuck output drains while its link goes down and comes back 3 to 5
+       times, and another port's link flaps once. The neighbor pays nothing
+       after a link-up, so nothing may start at the stuck output and its VC
+       drains again. Once the neighbor resumes, every packet for another
+       output is delivered, and every packet for the stuck output is
+       delivered, cut at the pins or drained, with every counter exact.
+   * - ``commit_port_reset``
+     - radix 4 only
+     - One port stays in port reset with its link down across a table
+       commit, and another port's link falls near the bank switch. Every
+       later packet, the reset port's included, must take an output of the
+       new tables, and some of the reset port's packets can only be routed
+       by them.
    * - ``tx_down_position``
      - radix 4 (seeds 1 to 3) and 16 (seeds 1 and 2)
      - see Link-down at the tx

@@ -108,7 +108,7 @@ requirements' figures.
 | Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 95.1% dragonfly, 98.2% Clos | `make accept` (`throughput`) |
 | The same with all traffic on one VC | reported | 91.3% in both builds | `make accept` (`throughput_1vc`) |
 | Bad neighbor at radix 64, 1 packet in 500 damaged in each class under full load | no good packet lost, every bad packet counted once | no good packet lost and every counter exact in both builds. Dragonfly 126,341 and Clos 126,294 packets delivered, 221 to 280 damaged in each class, with 274 and 262 link-downs mid-packet | `make accept` (`bad_neighbor`) |
-| Stuck output, first discard after the last credit | timeout + 64 = 320 cycles | 269 and 274 cycles at radix 4, 293 at radix 16, seen at `irq_o` | `make test` (`stuck_output`) |
+| Stuck output, first discard after the last credit (the limit runs from the cycle the watchdog can start, see the test plan) | timeout + 64 = 320 cycles | 269 and 274 cycles at radix 4, 293 at radix 16, seen at `irq_o` | `make test` (`stuck_output`) |
 | The same with the link held down, and with the neighbor resuming in mid-drain | 320 cycles | 263 to 274 cycles at radix 4 (both tests), 265 and 271 at radix 16 (`stuck_link_down`, which is the only one of the two at radix 16) | `make test` (`stuck_link_down`, `stuck_resume`) |
 | Stuck output, worst change of the other outputs' rate over 10,000 cycles | at most 5% | 0.3% at radix 4, 0.7% at radix 16, 0.7% at radix 64 in both builds. With the link held down 0.6% at radix 4 and 1.8% at radix 16 | `make test`, `make accept` (`stuck_output`) |
 | Stuck output at radix 64, first discard after the last credit | 320 cycles | 266 cycles dragonfly, 267 Clos, seen at `irq_o` | `make accept` (`stuck_output`) |

@@ -401,8 +401,12 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   1,648 slots, at most 11 within 2 um, no overflow, and setup +5 ps after
   repair at global routing (+9 ps at 40%). A `make pnr` run of the
   allocator with these settings stopped in the first pass of its detailed
-  routing, at 90% with 1,809 violations, when the job that ran it ended, so
-  whether they remove the routing violations is not known yet.
+  routing, at 90% with 1,809 violations, when the job that ran it ended. A
+  later run with the lock handover of R5-3 (commit 5622516, 10,478 cells)
+  met setup by 7 ps at the slow corner after global routing, and was
+  stopped at 40% of the first pass of its detailed routing, with 2,559
+  violations, to leave the memory to the route block. So whether these
+  settings remove the routing violations is still not known.
 - The ingress block's first `make pnr` run (commit 70e71a3, 29,105 cells
   after global routing) missed setup by 216 ps at the slow corner on all 33
   bits of `rel_o` (hold +35 ps, no routing overflow). The path ran from the
@@ -413,7 +417,10 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   which the flow's floorplan timing puts at 801 ps against 1,180 ps before,
   with the ports unchanged cycle for cycle. The `cfg_i` paths to `rel_o.valid`
   and `disc_o` are the latest left (+150 ps and +41 ps at the floorplan). The
-  second run has no figure yet.
+  second run (commit 77c250d, whose ingress RTL is unchanged since) met
+  setup by 10 ps at the slow corner after global routing, the worst path
+  now running from `cfg_i` through to `wr_o`. Its detailed routing has not
+  run yet, and the work tree is kept to resume it from the global route.
 - `make gls_reset` passed in both builds on the netlists of commit 966075e,
   before the output watchdog's timer was limited to flits in flight, so the
   output port's RTL has changed since. Each netlist took 30 to 51 minutes

@@ -129,7 +129,7 @@ requirements' figures.
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,818 of 2,825) and 98.0% of branches (198 of 202) for the design, every unit at 98.9% of lines and 94.1% of branches or more, 90 of 90 cover points hit, over the 292 radix-4 tests that passed in the `make ci` check of commit 0c04d7d. The 55 radix-16 tests were left out of this figure, because their tile library freed its counters before the data was written (since fixed) | `make coverage` |
 | Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached, see below, in 762 CPU seconds and 311 seconds with `JOBS=6` on commit 28dcfec, on 8 cores that also ran layouts (load 9 to 13). The longest task took 134 CPU seconds (`rx_credit:pool`) | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
-| Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Global CSR block (dragonfly, 7,671 cells, laid out from commit 70e71a3, whose CSR RTL is unchanged since): setup +458 / +905 ps, hold +31 / +26 ps, 0 DRC, 0 unrouted. Global CSR block (Clos, 7,641 cells, commit 0ed3205): setup +484 / +914 ps, hold +28 / +27 ps, 0 DRC, 0 unrouted. Route: setup +3 ps (slow) and hold +11 ps (fast) after global routing with no overflow, detailed routing stopped for lack of memory. Other blocks not laid out yet | `make pnr` |
+| Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Global CSR block (dragonfly, 7,671 cells, laid out from commit 70e71a3, whose CSR RTL is unchanged since): setup +458 / +905 ps, hold +31 / +26 ps, 0 DRC, 0 unrouted. Global CSR block (Clos, 7,641 cells, commit 0ed3205): setup +484 / +914 ps, hold +28 / +27 ps, 0 DRC, 0 unrouted. Route (33,524 cells, 8 RAM macros, commit ca1edcb, whose route RTL is unchanged since): setup +56 / +674 ps, hold +52 / +20 ps, 0 DRC, 0 unrouted. Other blocks have no layout figure yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (552,483 and 554,131 cells, with 128 RAM macros each) | `make gls_reset` |
 | Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist: 1,600 packets (7,817 flits) delivered in 6,529 cycles, 0 errors | `make gls_test` |
 | Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` |
@@ -355,29 +355,26 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
   builds) ran on the tree just before the output watchdog change, and has
   not run with it. The radix-4 sweep and the switch and output unit sweeps
   ran with it.
-- `make pnr` has laid out three of the radix-16 tile's blocks (congestion,
-  port CSR and the global CSR block) in the dragonfly build, and the global
-  CSR block in the Clos build. The partition comes from one
+- `make pnr` has laid out four of the radix-16 tile's blocks (congestion,
+  port CSR, route and the global CSR block) in the dragonfly build, and the
+  global CSR block in the Clos build. The partition comes from one
   synthesis of the radix-16 tile with its units kept, run by hand with the
   flow's synthesis step outside a make target: 209,000 cells and 62 RAM
   macros (input buffer 58,500, switch 55,400, route 39,900, ingress 23,700,
   output 23,000, port CSR 7,200, congestion 640). The port CSR run used 60
   ps of credited sending clock tree in its minimum input delays, not the 80
-  ps now in the SDC. The ingress, route, output, input buffer, row buffer
-  and switch allocator blocks have no layout figure yet, nor have the Clos
+  ps now in the SDC. The ingress, output, input buffer, row buffer and
+  switch allocator blocks have no layout figure yet, nor have the Clos
   ingress, route and output blocks. The input buffer is laid out whole, as one unit.
 - The route block failed at CTS in an earlier run, on a path from the bank
-  select input to the busy flag output. With the flag registered, a later
-  run of `make pnr` passed CTS with setup +13 ps at the slow corner (from
-  `gcfg_i` to a table RAM) and hold +10 ps at the fast corner, once
-  hold repair had padded the inputs for a clock tree of about 245 ps.
-  After global routing (no overflow) the slacks were +3 ps and +11 ps. Its
-  detailed routing was then resumed from that global route with the flow's
-  own make at 3 threads, and the kernel's out-of-memory killer stopped it in
-  its first pass, at 80% with 5,112 violations, after 1 hour 42 minutes and
-  10.8 GB, while other builds shared the machine. So the route block has no
-  layout figure. Its detailed routing needs about 11 GB and 2 to 3 hours
-  here, so it must run on a machine where other work stays below about 12 GB.
+  select input to the busy flag output, which is now registered. Its layout
+  figure comes from a `make pnr` run of commit ca1edcb that reached global
+  routing, whose detailed routing was then resumed from the saved global
+  route with the flow's own make at 3 threads, and whose figures were read
+  by `syn/pnr_report.py` as `make pnr` reads them. The detailed routing took
+  about 2 hours 50 minutes and 11.5 GB, on a machine where other work was
+  kept small, and ended with no violation. The SDC has changed since only in
+  a comment.
 - The switch (55,400 cells) is laid out as its row buffer and its allocator,
   so `make pnr` lists `row_buf` and `sw_alloc` in its place. The allocator
   (`okr_sw_alloc`, 9,523 cells) stopped at CTS with setup -1,474 ps while

@@ -89,11 +89,12 @@ Other targets, outside CI:
 of the selected tests for a seed sweep. Tools: Verilator 5, slang, Yosys
 with `read_slang`, SymbiYosys with Bitwuzla, ccache, Python 3, and for
 `make synth` and `make pnr` the OpenROAD flow with ASAP7. `.ci/run` installs
-what is missing and runs `make ci`. A clean clone of commit 0c04d7d with an
-empty `HOME` took 35 minutes and 162 CPU minutes with `JOBS=6`, on 8 cores
-that also held two paused layouts and ran other builds (load 6 to 16): 348
-tests with no unexpected failure, coverage targets met, formal 219 seconds
-and 820 CPU seconds, and all 30 mutants killed. The radix-16
+what is missing and runs `make ci`. A clean clone of commit 5ed39cb with an
+empty `HOME` took 29 minutes 54 seconds and 154 CPU minutes (146 user, 8
+system) with `JOBS=8`, on 8 cores that otherwise ran one radix-4 test build
+at a time and, for its first 8 minutes, the last report step of a layout:
+376 tests with no unexpected failure, coverage targets met, formal 138
+seconds and 637 CPU seconds, and all 30 mutants killed. The radix-16
 testbenches link one tile library per build variant instead of a flat
 router with the tile's code emitted once per tile.
 
@@ -125,9 +126,9 @@ requirements' figures.
 | Port ready again after a link-down under full load | none set (testbench bound 8 cycles) | 3 cycles after `link_up_i` falls, no good packet lost | `make test` (`link_flap`) |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) |
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) |
-| Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each in a clean `make ci`. M31 is named against `slow_credit` since the lock handover of R5-3, because its old test `line_rate_1` no longer reaches it. M24 is also caught by `make formal` (`col_buf:drain_bound`) | `make mutants` |
-| Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,818 of 2,825) and 98.0% of branches (198 of 202) for the design, every unit at 98.9% of lines and 94.1% of branches or more, 90 of 90 cover points hit, over the 292 radix-4 tests that passed in the `make ci` check of commit 0c04d7d. The 55 radix-16 tests were left out of this figure, because their tile library freed its counters before the data was written (since fixed) | `make coverage` |
-| Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached, see below, in 762 CPU seconds and 311 seconds with `JOBS=6` on commit 28dcfec, on 8 cores that also ran layouts (load 9 to 13). The longest task took 134 CPU seconds (`rx_credit:pool`) | `make formal` |
+| Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each in the `make ci` check of commit 5ed39cb. M31 is named against `slow_credit` since the lock handover of R5-3, because its old test `line_rate_1` no longer reaches it. M24 is also caught by `make formal` (`col_buf:drain_bound`) | `make mutants` |
+| Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,865 of 2,872) and 98.0% of branches (199 of 203) for the design, every unit at 98.9% of lines and 94.1% of branches or more, 93 of 93 cover points hit, over the 376 tests that passed in the `make ci` check of commit 5ed39cb | `make coverage` |
+| Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached, see below, in 637 CPU seconds and 138 seconds with eight tasks at a time in the `make ci` check of commit 5ed39cb. The longest task took 112 CPU seconds (`rx_credit:pool`). The manual task `inbuf:chains_16` is left out | `make formal` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps. No wire delays or clock uncertainty | `make synth` |
 | Layout, radix-16 blocks at 400 MHz, both corners | routed, no DRC, no negative slack | congestion: setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted. Port CSR: setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted. Global CSR block (dragonfly, 7,671 cells, laid out from commit 70e71a3, whose CSR RTL is unchanged since): setup +458 / +905 ps, hold +31 / +26 ps, 0 DRC, 0 unrouted. Global CSR block (Clos, 7,641 cells, commit 0ed3205): setup +484 / +914 ps, hold +28 / +27 ps, 0 DRC, 0 unrouted. Route (33,524 cells, 8 RAM macros, commit ca1edcb, whose route RTL is unchanged since): setup +56 / +674 ps, hold +52 / +20 ps, 0 DRC, 0 unrouted. Other blocks have no layout figure yet | `make pnr` |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (552,483 and 554,131 cells, with 128 RAM macros each) | `make gls_reset` |
@@ -281,19 +282,15 @@ No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`.
 - The interface notes now state that `ready_o` falls two cycles after
   `link_up_i` and is low for exactly one cycle. The router tests still check
   their own bound of 8 cycles (they measure 3), not this exact timing.
-- `make ci` has not been timed on an idle machine here. Its 162 CPU minutes
-  put a 2-core machine at an estimated 90 minutes (half the CPU time plus
-  the serial lint and the longest formal task), which has not been measured.
-  On 8 shared cores it took 35 to 86 minutes, depending on the other work.
-  The switch and output testbench's compile takes 5 to 6 GB per build, so
+- `make ci` has not been timed on a 2-core machine. Its 154 CPU minutes
+  put one at an estimated 85 minutes (half the CPU time plus the serial lint
+  and the longest formal task), which has not been measured. The switch and output testbench's compile takes 5 to 6 GB per build, so
   two of them beside a layout in detailed routing can run a 24 GB machine
   out of memory.
-- `make formal` has not been timed on an idle machine. With `JOBS=6` on
-  commit 28dcfec it took 311 seconds and 762 CPU seconds at load 9 to 13,
-  against its share of about 3 minutes and 900 CPU seconds, so its wall
-  time is over the share on a machine that also runs layouts. In the `make
-  ci` check of commit 0c04d7d it took 219 seconds and 820 CPU seconds (load
-  6 to 10). The largest tasks are `rx_credit:pool` (134 CPU seconds),
+- `make formal` took 138 seconds and 637 CPU seconds with eight tasks at a
+  time in the `make ci` check of commit 5ed39cb, within its share of about 3
+  minutes and 900 CPU seconds. With `JOBS=6` on commit 28dcfec, beside
+  layouts (load 9 to 13), it took 311 seconds and 762 CPU seconds. The largest tasks are `rx_credit:pool` (134 CPU seconds),
   `row_buf:in_order` (92) and `inbuf:chains` (81), and CPU times have varied
   by up to 1.9 times between runs at different load. Conservation of the rx
   credits is split by VC into two tasks of 34 CPU seconds each, against 164

@@ -36,8 +36,7 @@ module okr_port_csr_cover
     else cause_inc_q <= cause_inc;
   end
 
-  // Increments in the clear's cycle and the one before meet the clear whichever cycle the
-  // block applies the increment in.
+  // Increments in the clear's cycle and the one before, so the clear meets the registered event
   `OKR_COVER(count_clear_with_inc_c, (cause_clear & cause_inc & cause_inc_q) != '0)
 
   always @(posedge clk_i) begin
@@ -48,13 +47,11 @@ module okr_port_csr_cover
       inc   = longint'(events_i.cause[cause]);
       okr_race_pkg::counter_events += inc;
       if (cause_clear[cause]) begin
-        okr_race_pkg::counter_expect = 0;
-        okr_race_pkg::counter_expect_late = inc;
+        okr_race_pkg::counter_expect = inc;
         if (cause_inc[cause]) okr_race_pkg::counter_races++;
         if (cause_inc[cause] && cause_inc_q[cause]) okr_race_pkg::counter_window_races++;
       end else begin
         okr_race_pkg::counter_expect = saturate(okr_race_pkg::counter_expect + inc);
-        okr_race_pkg::counter_expect_late = saturate(okr_race_pkg::counter_expect_late + inc);
       end
     end
   end

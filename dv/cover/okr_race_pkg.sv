@@ -2,16 +2,14 @@
 package okr_race_pkg;
 
   // COUNTER CLEAR AGAINST AN INCREMENT
-  // The clear and the increment meet inside the port register block, which the unit's inputs
-  // do not show. The counter is kept both ways: with the increment of the clear's input cycle
-  // lost, and with it counted, as a one-cycle register on the event path would give.
+  // The port register block registers its events once before the counters, so a clear loses
+  // the event of the cycle before its own at the block's inputs and counts its own cycle's.
   int counter_port = -1;  // none watched
   int unsigned counter_cause = 0;
   int unsigned counter_races = 0;  // an increment in the cycle of a clear
   int unsigned counter_window_races = 0;  // and in the cycle before
   longint unsigned counter_events = 0;
   longint unsigned counter_expect = 0;  // from the first clear
-  longint unsigned counter_expect_late = 0;
 
   // IRQ_STATUS W1C AGAINST A SET
   bit irq_watch = 1'b0;

@@ -5907,9 +5907,9 @@ module tb_router #(
         race_trial(port, offset, addr, 32'h0);
         sent++;
         apb_read(addr, data);
-        if (data != okr_race_pkg::counter_expect_late) begin
+        if (data != okr_race_pkg::counter_expect) begin
           dv_error($sformatf("offset %0d: COUNT_CAUSE[1] %0d, %0d by the clear-wins rule", offset,
-                             data, okr_race_pkg::counter_expect_late));
+                             data, okr_race_pkg::counter_expect));
         end
       end
       races = okr_race_pkg::counter_races;
@@ -5927,9 +5927,9 @@ module tb_router #(
       sent += race_stream_sent;
       wait_cycles(32);
       apb_read(addr, data);
-      if (data != okr_race_pkg::counter_expect_late) begin
+      if (data != okr_race_pkg::counter_expect) begin
         dv_error($sformatf("after the stream: COUNT_CAUSE[1] %0d, %0d by the clear-wins rule", data,
-                           okr_race_pkg::counter_expect_late));
+                           okr_race_pkg::counter_expect));
       end
 
       // One count each at the block's inputs, and the clears met increments

@@ -637,8 +637,9 @@ Global registers
    * - 0x000
      - ``ID``
      - RO
-     - 0x4F4B5201
-     - Identity
+     - 0x4F4B5210
+     - [31:8] 0x4F4B52 (``OKR`` in ASCII), [7:4] major version, [3:0]
+       minor version. This release is version 1.0
    * - 0x004
      - ``BUILD``
      - RO

@@ -455,7 +455,7 @@ module tb_router #(
 
     task configure_router();
       bit [31:0] roles_word;
-      apb_read_expect(AddrId, 32'hFFFF_FFFF, 32'h4F4B_5201, "ID");
+      apb_read_expect(AddrId, 32'hFFFF_FFFF, 32'h4F4B_5210, "ID");
       apb_read_expect(AddrBuild, 32'h0000_FF01, {16'h0, 4'(NumCols), 4'(NumRows), 7'h0, Build},
                         "BUILD");
 
@@ -1034,7 +1034,7 @@ module tb_router #(
       // A fresh environment, then an access in the first cycle out of reset
       build_env(1'b1);
       rst_n = 1'b1;
-      apb_read_expect(AddrId, 32'hFFFF_FFFF, 32'h4F4B_5201, "ID in the first cycle after reset");
+      apb_read_expect(AddrId, 32'hFFFF_FFFF, 32'h4F4B_5210, "ID in the first cycle after reset");
       apb_read_expect(port_addr(0, OffCtrl), 32'hFFFF_FFFF, 32'h0000_FF01,
                         "port 0 CTRL after reset");
       configure_router();
@@ -2424,7 +2424,7 @@ module tb_router #(
       bit error;
       build_env(1'b0);
       reset_router();
-      apb_read_expect(AddrId, 32'hFFFF_FFFF, 32'h4F4B_5201, "ID");
+      apb_read_expect(AddrId, 32'hFFFF_FFFF, 32'h4F4B_5210, "ID");
       apb_read_expect(AddrTableBank, 32'hFFFF_FFFF, 32'h0, "TABLE_BANK reset");
       apb_read_expect(AddrRouteCtrl, 32'hFFFF_FFFF, 32'h1, "ROUTE_CTRL reset");
       apb_read_expect(AddrCoord, 32'hFFFF_FFFF, 32'h0, "COORD reset");
@@ -2519,7 +2519,7 @@ module tb_router #(
       refused(1'b1, AddrBuild, 32'hFFFF_FFFF, 4'hF, 3'b001, "write to BUILD");
       refused(1'b1, AddrLogCount, 32'h0, 4'hF, 3'b001, "write to LOG_COUNT");
       refused(1'b1, AddrLogData, 32'h0, 4'hF, 3'b001, "write to LOG_DATA");
-      apb_read_expect(AddrId, 32'hFFFF_FFFF, 32'h4F4B_5201, "ID after a refused write");
+      apb_read_expect(AddrId, 32'hFFFF_FFFF, 32'h4F4B_5210, "ID after a refused write");
       apb_read_expect(AddrBuild, 32'h0000_FF01, {16'h0, 4'(NumCols), 4'(NumRows), 7'h0, Build},
                         "BUILD after a refused write");
       apb_read_expect(AddrLogCount, 32'hFFFF_FFFF, 32'h2, "LOG_COUNT after refused writes");

@@ -32,7 +32,7 @@ module okr_csr #(
   `include "okr_assert.svh"
 
   // CONSTANTS
-  localparam logic [31:0] IdValue = 32'h4F4B_5201;
+  localparam logic [31:0] IdValue = 32'h4F4B_5210;  // "OKR", version 1.0
   localparam logic [31:0] IrqMask = 32'h801F_FFFE;  // causes 1 to 20 and record lost
   localparam int unsigned IrqLostBit = 31;
   localparam int unsigned HoldCycles = 16;

@@ -75,7 +75,7 @@ int okr_regs_build(int build, int rows, int cols) {
   uint32_t mask;
 
   num_regs = 0;
-  add("ID", OKR_ID, 0x4F4B5201u, 0u, ACCESS_RO);
+  add("ID", OKR_ID, 0x4F4B5210u, 0u, ACCESS_RO);
   add("BUILD", OKR_BUILD,
       ((uint32_t)build << OKR_BUILD_VARIANT_SHIFT) | ((uint32_t)rows << OKR_BUILD_NUM_ROWS_SHIFT) |
           ((uint32_t)cols << OKR_BUILD_NUM_COLS_SHIFT),
@@ -128,7 +128,10 @@ int okr_header_reset_errors(void) {
     uint32_t header;
     uint32_t doc;
   } values[] = {
-      {"OKR_ID_VALUE", OKR_ID_VALUE, 0x4F4B5201u},
+      {"OKR_ID_VALUE", OKR_ID_VALUE, 0x4F4B5210u},
+      {"OKR_ID fields",
+       (OKR_ID_VENDOR << OKR_ID_VENDOR_SHIFT) | (1u << OKR_ID_MAJOR_SHIFT) | (0u << OKR_ID_MINOR_SHIFT),
+       0x4F4B5210u},
       {"OKR_ROUTE_CTRL_RESET", OKR_ROUTE_CTRL_RESET, 0x00000001u},
       {"OKR_CLOS_WEIGHTS_RESET", OKR_CLOS_WEIGHTS_RESET, 0x01010101u},
       {"OKR_CONG_THRESH_RESET(0)", OKR_CONG_THRESH_RESET(0u), 32u},

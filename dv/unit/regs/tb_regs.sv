@@ -442,7 +442,7 @@ module tb_regs #(
     expect_read("TABLE_BANK after refusals", AddrTableBank, 32'h0);
     expect_read("IRQ_ENABLE after refusals", AddrIrqEnable, 32'h0);
     expect_read("ROLES0 after refusals", AddrRoles0, 32'h0);
-    expect_read("ID after refusals", AddrId, 32'h4F4B_5201);
+    expect_read("ID after refusals", AddrId, 32'h4F4B_5210);
     for (int p = 0; p < NumPorts; p++) begin
       expect_read($sformatf("port %0d CTRL after refusals", p), port_addr(p, OffCtrl), ctrl_value(p
                   ));

@@ -1,0 +1,477 @@
+Sign-off notes
+==============
+
+Okeechobee-RTR is signed off at three sizes. Radix 4 (2 by 2 tiles) serves
+formal and the fast tests, radix 16 (4 by 4) the larger router tests and the
+layout, and radix 64 the acceptance runs and synthesis. Each figure is given
+once, in the results table of the README, with the make target and the commit
+that produced it. Here we keep how each run was made, what it left out, and
+what we tried that did not work.
+
+Test runs
+---------
+
+We ran ``make ci`` with ``JOBS=8`` on a clean clone of commit 5ed39cb with an
+empty ``HOME``. Its figures, and those of its coverage, formal and mutant
+steps, are in the results table of the README. The 8 cores otherwise ran one radix-4 test
+build at a time and, for the first 8 minutes, the last report step of a
+layout.
+
+The radix-16 testbenches link one tile library per build variant instead of
+a flat router with the tile's code emitted once per tile.
+
+``make ci`` has not been timed on a 2-core machine. Its CPU time puts one at
+an estimated 85 minutes (half the CPU time plus the serial lint and
+the longest formal task), which has not been measured. The switch and output
+testbench's compile takes 5 to 6 GB per build, so two of them beside a layout
+in detailed routing can run a 24 GB machine out of memory.
+
+Seed sweeps:
+
+* The radix-16 sweep (50 seeds of each random router test in both builds)
+  ran on the tree just before the output watchdog change, and has not run
+  with it. The radix-4 sweep and the switch and output unit sweeps ran with
+  it.
+* A sweep of ``wdog_neighbor`` (``make test SEEDS=...``) saw a worst wait of
+  106 cycles (radix 4, Clos, seed 4), above the 99 of the listed seed, and no
+  drain with the timeout at 146. At 21 cycles (the zero-load round trip plus
+  the return wait) VCs drained under full load in both builds and good
+  packets were discarded, as the watchdog specifies.
+
+The lowest safe ``WDOG_TIMEOUT`` against this router as a neighbor, 150
+cycles in the interface notes (Stuck-output watchdog), rests on an upstream
+that sends each flit of a VC within 8 cycles of the one before. It is not a
+proven bound. Our own outputs can spread a 9-flit packet over up to 84
+cycles. The testbench's neighbor model reads released packets in tail order
+while the router serves its 64 queues round robin, so the router can hold a
+credit longer than the model. ``wdog_neighbor`` polls ``STATUS`` one port at
+a time, so a drain that discards nothing and ends within a polling round can
+be missed.
+
+Acceptance runs at radix 64
+---------------------------
+
+The radix-64 figures come from one ``make accept`` with two jobs on commit
+966075e, started on a clean clone, in which all 26 runs that
+``dv/accept.list`` then held passed. The six ``converge_share`` runs were
+added to the list later and ran on a later commit. The machine ran other work
+at a load of 15 to 19 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - ``make accept``, commit 966075e
+   * - Whole target
+     - 2 hours 54 minutes, 10,456 CPU seconds
+   * - Builds, shared compiler cache holding nearly every object
+     - 86 s dragonfly, 91 s Clos (53 and 54 CPU seconds)
+   * - Dragonfly build with the cache off, one job, same RTL (commit 9981e1c)
+     - 30 minutes, 726 CPU seconds
+   * - Largest build process (compile of the testbench top, cache off)
+     - 1.16 GB resident
+   * - Simulation of one run
+     - 18,795 to 63,801 cycles, 171 to 755 CPU seconds, 4 to 29 minutes, 18
+       to 22 MB allocated
+   * - Simulation speed, one core per run
+     - 80 to 120 cycles per CPU second
+
+The testbench of commit 966075e takes down the link of one port at a time, so
+its link-down class reached about 1 packet in 780 (166 of about 128,000 in
+the dragonfly run, which passed), not 1 in 500. The bad-neighbor figures
+therefore come from ``bad_neighbor`` run with the same command line on commit
+9981e1c, which changes only the testbench, so that every fault class is
+injected at its drawn rate.
+
+The radix-64 runs predate the change of the output watchdog that runs its
+timer in a session only for flits in flight and for starts that do not fit.
+The exception is ``stuck_output``, which ``make accept`` ran again on commit
+ffbe790 with the change in both builds, with the same figures. Every radix-64 run, the ``make synth`` figures and the
+gate-level netlists also predate these changes:
+
+* the registered tx valid,
+* the split of the route tables into their own module,
+* the open-age mark of the input buffer,
+* the ingress release path that starts at flops.
+
+They will be measured again on the release tree.
+
+Formal
+------
+
+The tasks of ``make formal`` run at radix 4 with these depths and reductions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 62 16
+
+   * - Task
+     - Property
+     - Induction depth
+   * - ``free_list:ownership``
+     - The free list never hands out an owned slot, and free plus owned slots
+       are constant (8 slots).
+     - 3
+   * - ``inbuf:ownership``
+     - On the whole input buffer at 16 slots, with every input free, each
+       bank's free list holds distinct slots that are not owned, no slot is
+       allocated while owned, free plus owned slots are 16, the occupancy
+       counts the owned slots, and the residue is owned and counted.
+     - 2
+   * - ``inbuf:chains``
+     - On the whole input buffer, for an ingress that writes each packet in
+       order on its VC, releases and discards only closed packets it holds
+       and writes only while a slot is free, every owned slot is on exactly
+       one chain (an open packet, a closed packet, a queue or a garbage list)
+       in next-pointer order or in the read stage, and the double-free count
+       stays at zero (8 slots, traffic on all 8 VCs, releases to all 16
+       queues).
+     - 2
+   * - ``output:glue``
+     - The output port drives its tx credit unit as the ``tx_credit`` tasks
+       assume. It reloads in the first cycle the link is seen up, accepts
+       returns and starts from the next, passes the raw credit input and the
+       ``DS_CREDITS`` sizes straight through, and asks at most one start per
+       cycle, only in a session out of port reset, and never for more flits
+       than the VC's available credits (given the reserve bound of
+       ``tx_credit:pool``).
+     - 3
+   * - ``tx_credit:pool`` (3 pool sizes)
+     - Outstanding credits beyond the reserve never exceed the shared pool,
+       every VC is loaded at link-up, and the reserve left to a VC never
+       exceeds its available credits.
+     - 4
+   * - ``tx_credit:conservation`` (3 pool sizes)
+     - Outstanding equals unsent plus held downstream plus still owed plus
+       returning, and the downstream's pool and buffer with its residue never
+       overflow, for a downstream that owes its whole buffer at each link-up
+       and pays only beyond its residue.
+     - 4
+   * - ``rx_credit:conservation_low``, ``rx_credit:conservation_high``
+     - Per VC, the upstream's count equals held plus owed, paid, pending,
+       dropped and wire credits, across sessions with any residue, and the
+       per-VC count bounds hold. The low task proves VCs 0 to 3 and the high
+       task VCs 4 to 7.
+     - 2
+   * - ``rx_credit:residue``
+     - Owed credits equal the payable count plus the residue once the payable
+       count is loaded (writes assumed to find a free slot).
+     - 2
+   * - ``rx_credit:pool``
+     - No overrun from an upstream that keeps the same accounting, shared
+       pool within 184, no slot free in the start cycle (traffic on 4 VCs,
+       owed on 8). It takes conservation and the per-VC count bounds of all
+       eight VCs as proved by the two conservation tasks.
+     - 2
+   * - ``sw_alloc:locks``
+     - No interleaving within a column VC, column credits within depth.
+     - 4
+   * - ``sw_alloc:bound``
+     - A request that stays eligible is granted within 62 cycles (2 row
+       buffers, 2 output rows).
+     - 2
+   * - ``rr_arb:start_bound``
+     - A held start request of the output is granted within 8 cycles.
+     - 10
+   * - ``out_vc_alloc:interleave``
+     - Every read of an output VC takes the next flit of the oldest claimed
+       packet, from its own row, tail last.
+     - 8
+   * - ``col_buf:drain_bound``
+     - A held drain request of a column buffer is picked within 8 cycles.
+     - 14
+   * - ``row_buf:in_order``, ``col_buf:in_order``
+     - Every flit is read once, in order per VC.
+     - 3
+
+Rx credit tasks
+~~~~~~~~~~~~~~~
+
+The four rx credit tasks share one model of the upstream and the buffer. The
+buffer model keeps the flits of the session per VC and in total, and the
+residue of earlier sessions. The two conservation tasks prove conservation
+and the count bounds (each VC's upstream count within 193, and the held,
+pending and returning counts within it) for any upstream that stays below
+193 per VC and any slot availability that is empty when a session starts.
+``rx_credit:conservation_low`` proves them for VCs 0 to 3 and
+``rx_credit:conservation_high`` for VCs 4 to 7. Neither task assumes anything
+about the other's VCs, and both prove the shared helpers (the registered
+drop, the load cycle, and all eight VCs idle outside a session).
+``rx_credit:pool`` assumes conservation and the count bounds on all eight
+VCs. Its upstream keeps the buffer's accounting and sends on VCs 0 to 3, and
+its accounting is empty at a session start (``start_full_p``, proved there),
+so every run of the pool task is also a run of both conservation tasks.
+
+The free-slot property of the rx (a write legal by the counts finds a free
+slot) is still assumed by ``rx_credit:residue``, and only the simulation
+assertions of ``okr_rx_acct`` and ``okr_inbuf`` check it. We added the
+accounting to the residue task with these helper invariants and ran it at
+depth 2 twice:
+
+* the accounting's total equals the session's held flits plus the owed
+  credits plus those being paid or freed,
+* fewer than 256 are counted whenever a VC has a slot by the counts,
+* the shared count,
+* per-VC bounds.
+
+Neither run decided. One took 1,200 seconds wall and 850 CPU seconds with the
+owed-residue property proved in the same task, and the other 1,200 seconds
+and 790 CPU seconds with that property taken from ``rx_credit:residue``.
+
+Input buffer chains
+~~~~~~~~~~~~~~~~~~~
+
+The chain task of the input buffer keeps, beside the design, the chain that
+owns each slot and a strict order on the slots of each chain, which the next
+pointers must follow. When chains are joined, the slots that stay come
+first, then the slots linked behind them, then a slot written in the same
+cycle. The ingress model keeps the rules of the buffer's own assertions on
+its inputs (``write_continues_a``, ``write_first_on_open_a``,
+``closed_fits_a``, ``rel_has_packet_a``, ``disc_has_packet_a``,
+``disc_open_has_chain_a``, ``rel_disc_distinct_a`` and ``write_has_slot_a``),
+and the double-free property is the one of ``free_read_owned_a``,
+``free_walk_owned_a`` and ``free_distinct_a``. ``inbuf:traffic`` covers,
+with the same ingress model at 8 slots, traffic on one VC and releases to 2
+queues, both frees in one cycle, a release while the last slot of its queue
+is read, a write that joins a discarded packet, and a link behind a queue
+that is being read, all within 6 cycles of reset.
+
+The chain invariants are asserted at one slot, VC, closed entry and queue
+that the solver picks freely (``anyconst``), and all of them are assumed at
+every index for the cycle before the checked one. The argument is ordinary
+induction over cycles. A step that holds for a free index holds for each
+index, and its assumption never covers the cycle it checks, so when every
+index meets the invariants in one cycle, each meets them in the next. The
+step from a state in reset covers the first cycle after reset. The
+assumption goes through two registers because sby checks a clocked
+assumption one cycle earlier than a clocked assertion. We checked by hand
+that the step still fails with a false invariant put in on purpose (no slot
+ever owned, or a queue tail that is never a last flit) and with a copy of the
+scheduler that follows the stale next pointer when a chain joins its queue
+as the last slot is read.
+
+That the input buffer never frees a slot it does not own is proved by
+``inbuf:chains`` only at 8 slots, and its ingress model writes only while a
+slot is free, which is the rx free-slot property above. The same task at 16
+slots (traffic on all 8 VCs, releases to all 16 queues), run by hand on
+commit 28dcfec, proved in 337 CPU seconds (327 seconds at load 8 to 10),
+which does not fit the share of ``make formal``. It is kept as the manual
+task ``inbuf:chains_16`` (``sby -f inbuf.sby chains_16`` in ``formal/``).
+
+Before the chain invariants were checked at a free index, the task with
+traffic on 2 VCs and releases to all 16 queues took 234 CPU seconds at 8
+slots. These did not help it (load 6 to 19):
+
+* Yices and Boolector (no result after 398 and 334 CPU seconds),
+* Bitwuzla without incremental solving (no result after 262),
+* abc pdr (8 of 19 properties after 245),
+* the state encoded as bit vectors (no result after 270),
+* the ingress model replaced by the buffer's own state (induction step
+  proved in 329),
+* the chain ends checked per chain instead of per slot (no result after 300),
+* the head and tail rules stated as equivalences (no result after 276).
+
+Numbered positions along each chain instead of the order, bounded by a count
+of each chain's slots or by lengths that add up to the occupancy, gave no
+result for the earlier narrow task after 165 to 288 CPU seconds.
+
+Tx credit tasks
+~~~~~~~~~~~~~~~
+
+The tx credit proofs drive ``okr_tx_credit`` from a copy of the output port's
+session glue. ``output:glue`` proves that ``okr_output`` drives it the same
+way and that a start never asks for more than its VC's available credits,
+given the reserve bound that ``tx_credit:pool`` proves at its three pool
+sizes. That a start is for 1 to 9 flits is still assumed by the tx credit
+tasks and checked only in simulation (for example by the column buffer's
+``first_len_a``), because a proof needs invariants on the lengths held by the
+column buffer, the output VC allocator and the tx queue.
+
+The tx credit proofs fix the pool sizes at three small pairs and the rx pool
+proof drives 4 of 8 VCs, because the solvers did not finish at the reset
+values.
+
+Run time
+~~~~~~~~
+
+In the ``make ci`` check of commit 5ed39cb, ``make formal`` ran eight tasks
+at a time and stayed within its share of about 3 minutes and 900 CPU seconds. The longest task took 112 CPU seconds
+(``rx_credit:pool``). With ``JOBS=6`` on commit 28dcfec, beside layouts
+(load 9 to 13), it took 311 seconds and 762 CPU seconds. The largest tasks
+are ``rx_credit:pool`` (134 CPU seconds), ``row_buf:in_order`` (92) and
+``inbuf:chains`` (81), and CPU times have varied by up to 1.9 times between
+runs at different load. Conservation of the rx credits is split by VC into
+two tasks of 34 CPU seconds each, against 164 CPU seconds for the single task
+of all eight VCs.
+
+These did not help and are not used:
+
+* abc pdr on ``rx_credit:pool``, the single conservation task and
+  ``sw_alloc:bound`` (no result after 278 to 340 CPU seconds),
+* yices on the rx credit tasks (no result after 166 to 386 CPU seconds),
+* Boolector, Yices and Z3 on one VC of the single conservation task (each
+  slower than Bitwuzla),
+* a symbolic VC in that task,
+* a separate count per VC of the credits inside the unit,
+* depth 2 for ``row_buf:in_order`` and depth 2 or 3 for
+  ``tx_credit:conservation``.
+
+No property was weakened or turned into a bounded check.
+
+Coverage
+--------
+
+The testbenches of ``make test`` are built with line coverage and the cover
+points, so ``make coverage`` builds nothing and reports on the tests that
+passed in the last ``make test``. Only testbench code is switched off for
+coverage (``dv/cover/cover.vlt``). The figures in the results table come from
+the tests that passed in the ``make ci`` check of commit 5ed39cb.
+
+Mutants
+-------
+
+The mutant table holds 31 rows. M16 is waived, because it only guards an
+assertion. At radix 4 and 16 both conditions hold, so nothing changes, and at
+radix 64 the mutant makes the assertion fire, which the radix-64 runs would
+show.
+
+* M31 is named against the switch and output test ``slow_credit`` since the
+  lock handover of design review R5-3, because its old test ``line_rate_1``
+  no longer reaches it.
+* M24 is also caught by ``make formal`` (``col_buf:drain_bound``).
+
+Synthesis
+---------
+
+The ``make synth`` figures come from synthesis without wire delays or clock
+uncertainty, so layout will take some of the margin. They come from commit
+655be39, before the RTL changes listed under Acceptance runs at radix 64.
+
+The tile is far larger than the architecture's estimate of about 30,000 cells
+for a radix-16 tile (209,000, see Layout). At radix 64 the switch alone is
+121,000 cells, mostly sideband and head registers of the row buffers.
+
+Layout
+------
+
+``make pnr`` has laid out four of the radix-16 tile's blocks (congestion,
+port CSR, route and the global CSR block) in the dragonfly build, and the
+global CSR block in the Clos build. The ingress, output, input buffer, row
+buffer and switch allocator blocks have no layout figure yet, nor have the
+Clos ingress, route and output blocks.
+
+The partition comes from one synthesis of the radix-16 tile with its units
+kept, run by hand with the flow's synthesis step outside a make target:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+   * - Input buffer
+     - 58,500
+   * - Switch
+     - 55,400
+   * - Route
+     - 39,900
+   * - Ingress
+     - 23,700
+   * - Output
+     - 23,000
+   * - Port CSR
+     - 7,200
+   * - Congestion
+     - 640
+   * - Tile
+     - 209,000 and 62 RAM macros
+
+The input buffer is laid out whole, as one unit. The switch is laid out as
+its row buffer and its allocator, so ``make pnr`` lists ``row_buf`` and
+``sw_alloc`` in its place.
+
+Port CSR
+~~~~~~~~
+
+The port CSR run used 60 ps of credited sending clock tree in its minimum
+input delays, not the 80 ps now in the SDC.
+
+Route
+~~~~~
+
+The route block failed at CTS in an earlier run, on a path from the bank
+select input to the busy flag output, which is now registered. Its layout
+figure comes from a ``make pnr`` run of commit ca1edcb that reached global
+routing. Its detailed routing was then resumed from the saved global route
+with the flow's own make at 3 threads, and its figures were read by
+``syn/pnr_report.py`` as ``make pnr`` reads them. The detailed routing took
+about 2 hours 50 minutes and 11.5 GB, on a machine where other work was kept
+small, and ended with no violation. The SDC has changed since only in a
+comment.
+
+Switch allocator and row buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The allocator (``okr_sw_alloc``, 9,523 cells) stopped at CTS with setup
+-1,474 ps while the SDC gave its head and grant ports half a cycle each. The
+heads come straight from the row buffer's head registers and a grant passes
+about 10 levels of the row buffer, so the SDC now gives the allocator 1,600 ps
+of the cycle between them. We ran the flow's synthesis and floorplan steps for
+``OKR_BLOCK=sw_alloc`` by hand (``syn/pnr.mk``, outside a make target). The
+floorplan's STA at the slow corner gives a worst setup slack of +23 ps,
+against -1,479 ps with the even split. The row buffer's floorplan, timed with
+the same budgets, gives +185 ps. A ``make pnr`` run of the allocator with them
+reached detailed routing and was stopped there, with 469 routing violations
+left in its third pass, so neither block has a layout figure.
+
+We ran the flow to global routing for the allocator by hand at 40%
+utilization. It had no overflow and used 16.5% of the routing resources (M2
+36%, M3 31%), so the block is not congested as a whole. Its 1,170 ports (498
+of them connected) took half of the pin slots, on every second track along
+whole edges, with runs of up to 21 connected pins within 2 um. ``syn/pnr.mk``
+now gives the allocator 20% utilization and a pin distance of four tracks. The
+same hand run with these settings gave 1,170 pins on 1,648 slots, at most 11
+within 2 um, no overflow, and setup +5 ps after repair at global routing (+9
+ps at 40%).
+
+A ``make pnr`` run of the allocator with these settings stopped in the first
+pass of its detailed routing, at 90% with 1,809 violations, when the job that
+ran it ended. A later run with the lock handover of R5-3 (commit 5622516,
+10,478 cells) met setup by 7 ps at the slow corner after global routing, and
+was stopped at 40% of the first pass of its detailed routing, with 2,559
+violations, to leave the memory to the route block. Whether these settings
+remove the routing violations is still not known.
+
+Ingress
+~~~~~~~
+
+The ingress block's first ``make pnr`` run (commit 70e71a3, 29,105 cells
+after global routing) missed setup by 216 ps at the slow corner on all 33
+bits of ``rel_o`` (hold +35 ps, no routing overflow). The path ran from the
+release queue's head pointer through a read of the head entry, the release
+arbiter and the descriptor mux, about 25 levels. The run was stopped in
+detailed routing to leave the memory to the route block.
+
+The release path now starts at flops (a copy of each VC's head entry and a
+registered release request), which the flow's floorplan timing puts at 801 ps
+against 1,180 ps before, with the ports unchanged cycle for cycle. The
+``cfg_i`` paths to ``rel_o.valid`` and ``disc_o`` are the latest left (+150
+ps and +41 ps at the floorplan). The second run (commit 77c250d, whose
+ingress RTL is unchanged since) met setup by 10 ps at the slow corner after
+global routing, the worst path now running from ``cfg_i`` through to
+``wr_o``. Its detailed routing has not run yet, and the work tree is kept to
+resume it from the global route.
+
+Gate level
+----------
+
+``make gls_reset`` passed in both builds on the netlists of commit 966075e,
+before the output watchdog's timer was limited to flits in flight, so the
+output port's RTL has changed since. Each netlist took 30 to 51 minutes and
+1.9 GB in Yosys, and each reset check 11 to 23 minutes and 7 GB in Icarus, on
+a machine shared with other builds.
+
+``make gls_test`` passed on the same dragonfly netlist, now that its
+synthesis ties undefined constants to 0. They had come up random in
+Verilator and set the error log's lost flag. The run took 3 hours 17 minutes
+at one job, almost all of it to verilate the 24 units of the netlist, and 32
+seconds to simulate. The Clos build has no ``make gls_test`` run.

@@ -13,9 +13,9 @@ Test runs
 
 We ran ``make ci`` with ``JOBS=8`` on a clean clone of commit 5ed39cb with an
 empty ``HOME``. Its figures, and those of its coverage, formal and mutant
-steps, are in the results table of the README. The 8 cores otherwise ran one radix-4 test
-build at a time and, for the first 8 minutes, the last report step of a
-layout.
+steps, are in the results table of the README. The 8 cores otherwise ran one
+radix-4 test build at a time and, for the first 8 minutes, the last report
+step of a layout.
 
 The radix-16 testbenches link one tile library per build variant instead of
 a flat router with the tile's code emitted once per tile.
@@ -131,7 +131,7 @@ The tasks of ``make formal`` run at radix 4 with these depths and reductions:
      - The output port drives its tx credit unit as the ``tx_credit`` tasks
        assume. It reloads in the first cycle the link is seen up, accepts
        returns and starts from the next, passes the raw credit input and the
-       ``DS_CREDITS`` sizes straight through, and asks at most one start per
+       ``DS_CREDITS`` sizes straight through, and issues at most one start per
        cycle, only in a session out of port reset, and never for more flits
        than the VC's available credits (given the reserve bound of
        ``tx_credit:pool``).

@@ -91,14 +91,14 @@ upstream's credits are for input VCs.
 Ingress checker
 ---------------
 
-The checker keeps one state per input VC: closed, open, or discard-to-last.
-It classifies each packet once, by the first fault found in arrival order,
-with the causes listed in the interface document. Once a packet is found bad
-its VC enters discard-to-last, and the rest of the packet is dropped without
-another count. A first flit on a VC in discard-to-last ends the discard and
-starts a new packet with every check. A packet found bad before its header is
-written writes nothing. A packet found bad later has its written flits
-returned to the free lists by the discard walker.
+The checker keeps one state per input VC: closed, open, or discard-to-last. It
+classifies each packet once, by the first fault found in arrival order, with
+the causes listed in the interface notes (Faults at ingress). Once a packet is
+found bad its VC enters discard-to-last, and the rest of the packet is dropped
+without another count. A first flit on a VC in discard-to-last ends the
+discard and starts a new packet with every check. A packet found bad before
+its header is written writes nothing. A packet found bad later has its written
+flits returned to the free lists by the discard walker.
 
 The checker also owns the accounting of the input buffer by input VC (9
 reserved slots per VC, then the 184 shared ones) and the coalesced credit
@@ -108,13 +108,13 @@ legal is credited on the VC number it arrived on, because a neighbor built
 like this router has debited that VC. Only overrun flits go uncredited.
 
 The checker also owns the rx session and ``ready_o``, with the rules of the
-interface document. An armed flag is set in every cycle in which the
-registered ``link_up_i`` is low and cleared when a session starts, and a
-session starts only while it is set. A link layer that is late to drop the
-link after a port reset therefore cannot reopen the old session. After a port
-reset, ``ready_o`` waits for the input buffer's empty flag (no slot owned and
-the walker idle) and for the checker's packet order to hold no packet and no
-pending discard.
+interface notes (Credits and link sessions). An armed flag is set in every
+cycle in which the registered ``link_up_i`` is low and cleared when a session
+starts, and a session starts only while it is set. A link layer that is late
+to drop the link after a port reset therefore cannot reopen the old session.
+After a port reset, ``ready_o`` waits for the input buffer's empty flag (no
+slot owned and the walker idle) and for the checker's packet order to hold no
+packet and no pending discard.
 
 The accounting counts the upstream's view, not the slots. Outside a session
 every VC's count sits at what a new session owes on it (9 on each VC, and 184
@@ -132,7 +132,7 @@ loaded in the cycle after the start with the slots that were free at the
 start (256 minus the input buffer's residue count). From then on it equals
 the owed credits minus the residue, so a write legal by the counts always
 finds a free slot. Each cycle the credit return pays the next owed credits in
-the order of the interface document, up to 15 of one VC and never more than
+the order of the interface notes, up to 15 of one VC and never more than
 is payable, and lowers the owed count and the VC's count by the same amount.
 A payment joins the pending credits of its VC. A credit is owed for a freed
 slot only when the session is active in the cycle of the free. At the
@@ -219,9 +219,9 @@ active bank, and APB reads and writes reach only the shadow bank, so each
 bank is a single-port RAM. A lookup samples the bank select once, in its
 first stage. After a commit the CSR block holds table accesses for 16 cycles,
 longer than any lookup. The unit's busy flag, which only assertions read, is
-registered: in each cycle it shows whether, in the cycle before, a lookup in
-flight had sampled the bank that was then the shadow. A commit does not copy the tables, so software
-rewrites the new shadow bank.
+registered. In each cycle it shows whether, in the cycle before, a lookup in
+flight had sampled the bank that was then the shadow. A commit does not copy
+the tables, so software rewrites the new shadow bank.
 
 The tables, their APB access path and the busy flag are placed in
 ``okr_route_store``. The lookup pipeline in ``okr_route`` gives it the table,
@@ -231,7 +231,7 @@ Entries carry six SECDED check bits. A single-bit error is corrected, counted
 and logged, and a double-bit error discards the packet with its own cause.
 Only the table that a lookup uses is read, so only its errors are reported.
 The routing rules and the VC policy of both builds are in the interface
-document.
+notes (Virtual channels, Routing).
 
 The lookup takes five cycles from the request to a registered result:
 
@@ -270,18 +270,17 @@ over ``{input port, tclass, dest}`` (28 bits, most significant first). Bit 7
 of the hash picks between two candidates, and among U up ports the hash picks
 up port number (h * U) >> 8 in port order, with no divide.
 
-Adaptive choice. A 16-bit Galois LFSR (taps 0xB400) per port advances 16
-steps per cycle and is seeded from the port number after reset. With
-adaptivity on, an unordered packet picks the less congested of two valid
-candidates, with ties going to the hash. A candidate beyond the array is
-never picked by this comparison, so it only causes a discard when the hash
-names it. In the dragonfly build a packet
-from a terminal port to another group may take a non-minimal global port,
-drawn from the LFSR among the global ports other than the minimal one. It
-takes it when the minimal port's level is above twice the other's level plus
-``DF_BIAS``. In the Clos build an unordered packet going up draws two up
-ports from the LFSR and takes the second only if it is strictly less
-congested.
+Adaptive choice. A 16-bit Galois LFSR (taps 0xB400) per port advances 16 steps
+per cycle and is seeded from the port number after reset. With adaptivity on,
+an unordered packet picks the less congested of two valid candidates, with
+ties going to the hash. A candidate beyond the array is never picked by this
+comparison, so it only causes a discard when the hash names it. In the
+dragonfly build a packet from a terminal port to another group may take a
+non-minimal global port, drawn from the LFSR among the global ports other than
+the minimal one. It takes it when the minimal port's level is above twice the
+other's level plus ``DF_BIAS``. In the Clos build an unordered packet going up
+draws two up ports from the LFSR and takes the second only if it is strictly
+less congested.
 
 The route configuration (roles, field widths, coordinates, bias and the
 adaptivity bit) is read live by the pipeline. Software changes it only while
@@ -367,7 +366,7 @@ Column buffers and output port
 Each output has eight column buffers, one per source row, each 8 VCs by 8
 flits. The rules seen at the pins (start against credits, the shared-pool
 waiter, link arbitration, link-down and the watchdog) are in the interface
-document. This section covers how the output implements them.
+notes (Transmit, Stuck-output watchdog).
 
 Each output VC has an allocator with two slots. The head owns the VC, and the
 next slot holds the packet claimed behind it. A claim goes round robin among
@@ -380,14 +379,14 @@ All starts of an output pass one round-robin arbiter, so at most one start per
 cycle draws on the credit state. The shared-pool waiter is a register beside
 that arbiter. Without the waiter, 1-flit packets on other VCs would take each
 shared credit as it returns, and a 9-flit packet on a slow port would wait
-until the watchdog drained it. The credit unit registers each start and adds it to the
-outstanding count a cycle later, which keeps the adders off the allocation
-path. Its figure of available credits is a cycle old and corrected for the
-registered start, so a return in the previous cycle only makes it
-conservative. At link-up the unit loads the outstanding counts with the
-whole downstream buffer and clears the available figure in the same cycle,
-because a figure worked out from the previous session's counts would let a
-packet start before the advertisement.
+until the watchdog drained it. The credit unit registers each start and adds
+it to the outstanding count a cycle later, which keeps the adders off the
+allocation path. Its figure of available credits is a cycle old and corrected
+for the registered start, so a return in the previous cycle only makes it
+conservative. At link-up the unit loads the outstanding counts with the whole
+downstream buffer and clears the available figure in the same cycle, because a
+figure worked out from the previous session's counts would let a packet start
+before the advertisement.
 
 The link arbiter grants one flit per cycle among the owned VCs with a flit
 ready. The grant reads the column buffer RAM, the flit is selected in the next
@@ -428,20 +427,22 @@ Stuck-output watchdog
 ---------------------
 
 The watchdog keeps a timer and a drain flag per output VC, with the rules of
-the interface document. Beside each VC's outstanding count the credit unit
+the interface notes. Beside each VC's outstanding count the credit unit
 keeps the part taken by the VC's own packets in this session. It is cleared at
 link-up, rises at each start and falls by each return, clipped at zero. The
 watchdog itself counts each VC's flits in flight, which rise by each flit sent
 at the pins (tx valid and ``link_up_i`` both high) and fall by each return,
-clipped at zero, and are cleared at link-up. In a session a VC counts as busy while it has flits in flight, while
-its allocator candidate does not fit its available credits, or while a kept
+clipped at zero, and are cleared at link-up.
+
+In a session a VC counts as busy while it has flits in flight, while its
+allocator candidate does not fit its available credits, or while a kept
 first flit of the VC does not fit. The fit test ignores the shared-pool waiter
 and the tx queue's hold on starts, because both come from the port. Outside a
 session a VC counts as busy while it has credits taken, owns or has claimed a
 packet, holds a flit in the tx queue, or has a packet start at the head of any
 column buffer. A credit return reaches the watchdog one cycle after the pins
 and restarts the timer in the cycle after that, which gives the drain entry
-time of the interface document.
+time of the interface notes.
 
 Counting flits in flight rather than credits taken keeps a VC that waits for
 the link from running its timer. With eight VCs sharing the link, or a Clos
@@ -467,7 +468,7 @@ restarts every timer in that cycle. The timers are not held until the first
 return of the session, because a neighbor that brings its link up and never
 pays would then keep the output's packets without limit. A timeout shorter
 than the neighbor's delay to its first return therefore drains at link-up,
-which the interface document states as a limit.
+which the interface notes state as a limit.
 
 Grant bounds
 ------------
@@ -557,14 +558,14 @@ own cycle are counted after it.
 Error records follow a fixed path, and every step that cannot take a record
 counts it as lost instead:
 
-* the ingress queues up to four records, because it can find a fault on the
+* The ingress queues up to four records, because it can find a fault on the
   rx flit and on a discard in one cycle. A record that finds the queue full
-  is lost;
-* the input buffer reports one record per cycle, and any other fault of that
-  cycle is lost;
-* each tile merges the records of its four units into one slot, round robin,
-  and every record that finds the slot taken is lost;
-* the error log takes one slot per cycle, round robin over the ports, and a
+  is lost.
+* The input buffer reports one record per cycle, and any other fault of that
+  cycle is lost.
+* Each tile merges the records of its four units into one slot, round robin,
+  and every record that finds the slot taken is lost.
+* The error log takes one slot per cycle, round robin over the ports, and a
   record that finds the 16-entry FIFO full is lost.
 
 Each record carries a small lost count beside it (``err_rec_t.lost``). A tile
@@ -592,5 +593,5 @@ Budgets
    * - Stuck-output discard
      - within the timeout plus 64 cycles
 
-The measured figures are in the README, each with the make target that
-measured it.
+The measured figures are in the results table of the README, each with the
+make target and the commit that measured it.

@@ -2,9 +2,8 @@ Interface
 =========
 
 Okeechobee-RTR is seen from outside through one flit port per router port,
-one APB4 slave and one interrupt line. Everything runs on ``clk_i``. This
-document gives what a user or a testbench needs at those pins. The behaviour
-of the units behind them is in the microarchitecture notes.
+one APB4 slave and one interrupt line. Everything runs on ``clk_i``. The
+units behind the pins are described in the microarchitecture notes.
 
 Parameters
 ----------
@@ -210,10 +209,9 @@ A role or level that the build does not use has this effect:
 Ordered packets take a fixed choice among the valid candidates (or the up
 ports), from a hash of the input port, the destination and the traffic class.
 With adaptive routing off (``ROUTE_CTRL`` bit 0), every packet takes that
-hashed choice.
-Such a flow stays in order while its route does not change. A table commit
-that changes its route can reorder it, so software quiesces an ordered flow
-before such a commit.
+hashed choice. Such a flow stays in order while its route does not change. A
+table commit that changes its route can reorder it, so software quiesces an
+ordered flow before such a commit.
 
 Credits and link sessions
 -------------------------
@@ -337,15 +335,16 @@ in the first cycle of a session). Such a flit has not left, and the router
 handles it like any flit that had not been sent when the link fell. For the
 same reason a flit can be shown in the first cycle of port reset. It is
 transferred if ``link_up_i`` is high, and a packet that it leaves open is cut
-and counted once as tx port reset. At
-link-down a packet with at least one flit sent has the rest discarded and is
-counted once as tx link down. A packet that had started but sent nothing is
-not lost. It starts again in the next session against the new credits for its
-whole length, before any other packet starts. Such a packet and the packets
-that had not started wait for the link, and the watchdog drains them if the
-link stays down. At link-up every VC's outstanding count is set to the
-``DS_CREDITS`` reserve, and VC 0's to the reserve plus the shared pool, so
-nothing starts before the downstream's advertisement.
+and counted once as tx port reset. At link-down a packet with at least one
+flit sent has the rest discarded and is counted once as tx link down. A packet
+that had started but sent nothing is not lost. It starts again in the next
+session against the new credits for its whole length, before any other packet
+starts. Such a packet and the packets that had not started wait for the link,
+and the watchdog drains them if the link stays down. At link-up every VC's
+outstanding count is set to the ``DS_CREDITS`` reserve, and VC 0's to the
+reserve plus the shared pool, so nothing starts before the downstream's
+advertisement.
+
 ``TX_FLITS`` counts the flits that left at the pins, and ``TX_PKTS`` the
 packets whose last flit left, so a packet cut at the pins is never counted
 there.
@@ -355,35 +354,35 @@ Stuck-output watchdog
 
 Each output VC has a progress timer. In a session it runs while the VC has
 flits sent at the pins and not yet credited, or a packet that asks to start
-and does not fit the VC's unused reserve plus the free shared credits. A
-first flit kept from the previous session counts as such a packet. Outside a
-session it runs while the VC has credits taken by its packets and not yet
-returned, or a packet waiting for it, so it runs while the link is down. A VC that waits only for the port
-(for the link, for its turn to start, for the shared-pool waiter, or behind a
-kept packet of another VC) does not run its timer, because the downstream
-does not hold it back. The timer restarts on every credit return on that VC,
-and on a return on any VC of the port while the VC has no credit taken by its
-packets outstanding, because such a VC waits only for the shared pool. A
-credit return pays for the VC's flits in flight and the credits taken by its
-packets first, and then for what the downstream still owes from its
-advertisement, so owed credits alone never run the timer. A VC whose timer
+and does not fit the VC's unused reserve plus the free shared credits. A first
+flit kept from the previous session counts as such a packet. Outside a session
+it runs while the VC has credits taken by its packets and not yet returned, or
+a packet waiting for it, so it runs while the link is down. A VC that waits
+only for the port (for the link, for its turn to start, for the shared-pool
+waiter, or behind a kept packet of another VC) does not run its timer, because
+the downstream does not hold it back. The timer restarts on every credit
+return on that VC, and on a return on any VC of the port while the VC has no
+credit taken by its packets outstanding, because such a VC waits only for the
+shared pool. A credit return pays for the VC's flits in flight and the credits
+taken by its packets first, and then for what the downstream still owes from
+its advertisement, so owed credits alone never run the timer. A VC whose timer
 runs without a break enters drain ``WDOG_TIMEOUT`` + 2 cycles after the last
 return at ``tx_credit_i`` that restarted it. ``STATUS`` bits 15:8 show the VCs
 in drain.
 
 Link-up restarts every timer, and the drain entry time above counts from the
-first cycle with ``link_up_i`` high as if a return had come in it. At link-up no VC has credits taken by its packets,
-so the first return of the session, on any VC, restarts every timer again. A
-VC with a packet waiting at link-up therefore enters drain if that return
-reaches ``tx_credit_i`` more than ``WDOG_TIMEOUT`` cycles after the first
-cycle with ``link_up_i`` high, and not otherwise. ``WDOG_TIMEOUT`` must be at
-least the downstream's delay from link-up to its first return, or good packets
-waiting at link-up are drained.
+first cycle with ``link_up_i`` high as if a return had come in it. At link-up
+no VC has credits taken by its packets, so the first return of the session, on
+any VC, restarts every timer again. A VC with a packet waiting at link-up
+therefore enters drain if that return reaches ``tx_credit_i`` more than
+``WDOG_TIMEOUT`` cycles after the first cycle with ``link_up_i`` high, and not
+otherwise. ``WDOG_TIMEOUT`` must be at least the downstream's delay from
+link-up to its first return, or good packets waiting at link-up are drained.
 For the same reason it must exceed the downstream's credit round trip, which
 includes the downstream's wait to send the return. A downstream that returns
-one (VC, count) pair per cycle, round robin, can take a cycle for each VC
-with credits pending, so a timeout near ``NumVcs`` can drain a VC while all
-VCs are busy.
+one (VC, count) pair per cycle, round robin, can take a cycle for each VC with
+credits pending, so a timeout near ``NumVcs`` can drain a VC while all VCs are
+busy.
 
 This router as a downstream returns, at zero load, the credit of flit i of a
 packet (counted from 0) in cycle max(h + 11, t + 6) + i, where h and t are the
@@ -400,8 +399,8 @@ ahead of it. With 6 cycles to its release and 7 of return wait that gives 149
 cycles, so ``WDOG_TIMEOUT`` must be at least 150 against this router as a
 neighbor whose outputs are not congested. An upstream that spreads its packets
 further, such as the Clos build with larger ``CLOS_WEIGHTS``, needs a longer
-timeout in proportion. ``make test`` checks these figures (``credit_round_trip``
-and ``wdog_neighbor``).
+timeout in proportion. ``make test`` checks these figures
+(``credit_round_trip`` and ``wdog_neighbor``).
 
 While a VC drains:
 
@@ -535,7 +534,7 @@ Software learns where faults happen from the error log, a FIFO of 16 records
 read through ``LOG_DATA``. Each record carries the port, the cause and a
 detail field. A record is written for:
 
-* every count of causes 1 to 14 and 18 to 20, with the cause of the count;
+* every count of causes 1 to 14 and 18 to 20, with the cause of the count,
 * every lookup that reads a table entry with a double-bit error, with cause
   11 and the table and index as detail. Its packet, if it reached its tail
   intact, is counted once as cause 11 and writes a second record.
@@ -609,14 +608,15 @@ least one wait state. ``pslverr_o`` is set, read data is zero and nothing is
 written for:
 
 * an address that maps to no register, including a port at or above
-  ``NumPorts`` and a table index beyond the table;
-* an address that is not word aligned (``paddr_i[1:0]`` not zero);
-* a write to a read-only register (access RO alone);
-* a write with ``pprot_i[0]`` clear (unprivileged);
-* a read with ``pstrb_i`` not zero;
-* a per-port or table access that no tile answers within 64 cycles. This
-  only happens when a tile has failed, and such a write may still have taken
-  effect.
+  ``NumPorts`` and a table index beyond the table,
+* an address that is not word aligned (``paddr_i[1:0]`` not zero),
+* a write to a read-only register (access RO alone),
+* a write with ``pprot_i[0]`` clear (unprivileged),
+* a read with ``pstrb_i`` not zero,
+* a per-port or table access that no tile answers within 64 cycles.
+
+The last case only happens when a tile has failed, and such a write may still
+have taken effect.
 
 Read-write registers honour ``pstrb_i``. Registers marked "RO, write clears"
 (the counters and ``LOG_LOST``) are 32 bits and saturate at the maximum, and
@@ -828,9 +828,9 @@ Route tables
 
 A write sets bits [13:0] of the entry in the shadow bank of every port. The
 entry is written whole, whatever ``pstrb_i``, because the RAM holds the entry
-with its check bits and has no byte enables. The hardware adds the SECDED check bits and XORs ``ECC_INJECT`` into the codeword.
-A read returns the 20-bit codeword ``{check[5:0], entry[13:0]}`` from port 0's
-shadow bank.
+with its check bits and has no byte enables. The hardware adds the SECDED
+check bits and XORs ``ECC_INJECT`` into the codeword. A read returns the
+20-bit codeword ``{check[5:0], entry[13:0]}`` from port 0's shadow bank.
 
 Sharing an output
 -----------------

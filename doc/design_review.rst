@@ -1,16 +1,17 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it.
-They worked concrete cases through it and reported only faults they could show.
-The cases marked DR come from that review and those marked R2 from a second
-review of the plan. Both sets were fixed in the plan before the RTL was
-written. The cases marked R3 were found in the RTL by the seed sweep and the
-unit and router testbenches, and each changed the specification. The cases
-marked R4 come from a review of the later change that advertises a session's
-credits at link-up, and those marked R5 from a read of the RTL, the testbench
-and the results after the radix-64 acceptance runs. The R3 to R5 cases are
-fixed in the specification and the RTL unless the Fix column says otherwise.
+The architecture was reviewed before design work by reviewers who had no part
+in it. They worked concrete cases through it and reported only faults they
+could show. The cases marked DR come from that review and those marked R2 from
+a second review of the architecture. Both sets were fixed in the architecture
+before the RTL was written. The cases marked R3 were found in the RTL by the
+seed sweep and the unit and router testbenches, and each changed the
+specification. The cases marked R4 come from a review of the later change that
+advertises a session's credits at link-up, and those marked R5 from a read of
+the RTL, the testbench and the results after the radix-64 acceptance runs. The
+R3 to R5 cases are fixed in the specification and the RTL unless the Fix
+column says otherwise.
 
 The last column names the test or run that covers the case, which checks it
 through an assertion or a compare with its model. Where no test covers the
@@ -32,8 +33,8 @@ case yet, the column says so.
        credits. A flit lost in the link or a router reset under a running
        neighbor does the same.
      - high
-     - Link sessions. Each port has ready_o, and the link comes up only while
-       both ends are ready, which needs an input buffer empty of the old
+     - Link sessions. Each port has ``ready_o``, and the link comes up only
+       while both ends are ready, which needs an input buffer empty of the old
        session (R3-7 later removed that wait). Tx credits reload at link-up
        and rx pending credits are dropped at link-down.
      - Router tests ``link_down`` (radix 4 and 16) and ``port_reset`` (radix
@@ -159,7 +160,8 @@ case yet, the column says so.
      - Layout runs unit by unit at radix-16 parameters, and full-size
        synthesis keeps the tile hierarchy.
      - ``make synth`` (tile synthesized once, glue with 64 instances) and
-       ``make pnr`` (unit blocks of the radix-16 tile, see the README)
+       ``make pnr`` (unit blocks of the radix-16 tile, see the sign-off notes,
+       Layout)
    * - DR-14
      - The row and column credit loops close with no slack. One more register
        on a credit wire makes a loop of 10 cycles against a depth of 8, and a
@@ -202,8 +204,8 @@ case yet, the column says so.
        tables. Lookups read random RAM words, about a third of which pass
        SECDED, and good packets leave on random ports.
      - high
-     - The port reset bit resets to 1, so ready_o stays low until software has
-       loaded and committed the tables and cleared it.
+     - The port reset bit resets to 1, so ``ready_o`` stays low until software
+       has loaded and committed the tables and cleared it.
      - Router test ``ready_gate`` (no ``ready_o`` and no link for 500 cycles
        after reset, before the tables are loaded and port reset is cleared)
    * - R2-4
@@ -290,9 +292,9 @@ case yet, the column says so.
      - Router test ``log_lost`` (records plus ``LOG_LOST`` equal the bad
        packets)
    * - R3-6
-     - An APB access that no tile answers holds ``pready`` low for good.
+     - An APB access that no tile answers holds ``pready_o`` low for good.
      - medium
-     - The CSR block ends such an access with ``pslverr`` after 64 cycles.
+     - The CSR block ends such an access with ``pslverr_o`` after 64 cycles.
      - Register test ``tree_timeout``
    * - R3-7
      - Under full load a link goes down. The port's own released packets

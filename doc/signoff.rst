@@ -3,8 +3,8 @@ Sign-off notes
 
 Okeechobee-RTR is signed off at three sizes. Radix 4 (2 by 2 tiles) serves
 formal and the fast tests, radix 16 (4 by 4) the larger router tests and the
-layout, and radix 64 the acceptance runs and synthesis. Each figure is given
-once, in the results table of the README, with the make target and the commit
+layout, and radix 64 the acceptance runs and synthesis. The figures are in
+the results table of the README, each with the make target and the commit
 that produced it. Here we keep how each run was made, what it left out, and
 what we tried that did not work.
 
@@ -21,8 +21,8 @@ The radix-16 testbenches link one tile library per build variant instead of
 a flat router with the tile's code emitted once per tile.
 
 ``make ci`` has not been timed on a 2-core machine. Its CPU time puts one at
-an estimated 85 minutes (half the CPU time plus the serial lint and
-the longest formal task), which has not been measured. The switch and output
+an estimated 85 minutes (half the CPU time plus the serial lint and the
+longest formal task), which has not been measured. The switch and output
 testbench's compile takes 5 to 6 GB per build, so two of them beside a layout
 in detailed routing can run a 24 GB machine out of memory.
 
@@ -86,8 +86,9 @@ injected at its drawn rate.
 The radix-64 runs predate the change of the output watchdog that runs its
 timer in a session only for flits in flight and for starts that do not fit.
 The exception is ``stuck_output``, which ``make accept`` ran again on commit
-ffbe790 with the change in both builds, with the same figures. Every radix-64 run, the ``make synth`` figures and the
-gate-level netlists also predate these changes:
+ffbe790 with the change in both builds, with the same figures. Every radix-64
+run, the ``make synth`` figures and the gate-level netlists also predate these
+changes:
 
 * the registered tx valid,
 * the split of the route tables into their own module,
@@ -294,15 +295,15 @@ values.
 Run time
 ~~~~~~~~
 
-In the ``make ci`` check of commit 5ed39cb, ``make formal`` ran eight tasks
-at a time and stayed within its share of about 3 minutes and 900 CPU seconds. The longest task took 112 CPU seconds
-(``rx_credit:pool``). With ``JOBS=6`` on commit 28dcfec, beside layouts
-(load 9 to 13), it took 311 seconds and 762 CPU seconds. The largest tasks
-are ``rx_credit:pool`` (134 CPU seconds), ``row_buf:in_order`` (92) and
-``inbuf:chains`` (81), and CPU times have varied by up to 1.9 times between
-runs at different load. Conservation of the rx credits is split by VC into
-two tasks of 34 CPU seconds each, against 164 CPU seconds for the single task
-of all eight VCs.
+In the ``make ci`` check of commit 5ed39cb, ``make formal`` ran eight tasks at
+a time and stayed within its share of about 3 minutes and 900 CPU seconds. The
+longest task took 112 CPU seconds (``rx_credit:pool``). With ``JOBS=6`` on
+commit 28dcfec, beside layouts (load 9 to 13), it took 311 seconds and 762 CPU
+seconds. The largest tasks are ``rx_credit:pool`` (134 CPU seconds),
+``row_buf:in_order`` (92) and ``inbuf:chains`` (81), and CPU times have varied
+by up to 1.9 times between runs at different load. Conservation of the rx
+credits is split by VC into two tasks of 34 CPU seconds each, against 164 CPU
+seconds for the single task of all eight VCs.
 
 These did not help and are not used:
 

@@ -119,7 +119,7 @@ what they left out is in the sign-off notes.
 | The same at radix 16, 36,000 cycles | as above | seed 1 (in `make test`) and seeds 2 to 5 (`make test SEEDS=1-5`) passed in both builds, every input between 0.911 and 1.128 of its share | `make test` (`converge_share`) | not recorded |
 | Clos up-port load at full load, worst 1,000-cycle slice against the fair share, radix 4 and 16 | within the testbench's 40% | 3% at radix 4, 4% at radix 16 | `make test` (`up_balance`) | not recorded |
 | The same at radix 64 | within the testbench's 40% | 4% | `make accept` (`up_balance`) | 966075e |
-| Credit round trip of this router as a downstream, zero load, from a flit at `rx_flit_i` to its credit at `rx_credit_o` | as stated in the interface notes: flit i of a packet returned in cycle max(h + 11, t + 6) + i | 11, 11 and 14 cycles per flit for 1-, 5- and 9-flit packets, every flit exactly as stated, radix 4 and 16, both builds | `make test` (`credit_round_trip`) | not recorded |
+| Credit round trip of this router as a downstream, zero load, from a flit at `rx_flit_i` to its credit at `rx_credit_o` | flit i of a packet returned in cycle max(h + 11, t + 6) + i (interface notes, Stuck-output watchdog) | 11, 11 and 14 cycles per flit for 1-, 5- and 9-flit packets, every flit exactly as stated, radix 4 and 16, both builds | `make test` (`credit_round_trip`) | not recorded |
 | Full load on every VC behind sinks that return credits as this router does, `WDOG_TIMEOUT` 150 | no VC drains, wait for a return at most 149 cycles | no drain, no packet lost. Worst wait 96 / 57 cycles dragonfly, 99 / 101 Clos (radix 4 / 16) | `make test` (`wdog_neighbor`) | not recorded |
 | Port ready again after a link-down under full load | none set (testbench bound 8 cycles) | 3 cycles after `link_up_i` falls, no good packet lost | `make test` (`link_flap`) | not recorded |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) | not recorded |
@@ -135,7 +135,7 @@ what they left out is in the sign-off notes.
 | Layout, radix-16 global CSR block, Clos, 7,641 cells | as above | setup +484 / +914 ps, hold +28 / +27 ps, 0 DRC, 0 unrouted | `make pnr` | 0ed3205 |
 | Layout, radix-16 route block, dragonfly, 33,524 cells and 8 RAM macros | as above | setup +56 / +674 ps, hold +52 / +20 ps, 0 DRC, 0 unrouted | `make pnr` (detailed routing resumed by hand, see the sign-off notes, Layout) | ca1edcb (route RTL unchanged since) |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (552,483 and 554,131 cells, with 128 RAM macros each) | `make gls_reset` | 966075e |
-| Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist: 1,600 packets (7,817 flits) delivered in 6,529 cycles, 0 errors | `make gls_test` | 966075e |
+| Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist, with 1,600 packets (7,817 flits) delivered in 6,529 cycles and 0 errors | `make gls_test` | 966075e |
 
 ## Known issues
 
@@ -160,11 +160,11 @@ below gives its reason, and the sign-off notes give the runs behind it.
   sends only about 12 packets in that window. The share over 20,000 cycles is
   stated in the interface notes and checked by `converge_share`. `hotspot`
   keeps its floor.
-- Design review R4-4: a packet kept in the tx queue across a link-down
-  still stops its port while the downstream keeps a residue above 247 slots.
-  The timers of the port's other VCs do not run meanwhile, so only the kept
-  VC drains, at its timeout (switch and output test `kept_start`). With
-  `WDOG_TIMEOUT` at 0 the port waits for the residue to fall, which the
+- Design review R4-4 leaves a limit. A packet kept in the tx queue across a
+  link-down still stops its port while the downstream keeps a residue above
+  247 slots. The timers of the port's other VCs do not run meanwhile, so only
+  the kept VC drains, at its timeout (switch and output test `kept_start`).
+  With `WDOG_TIMEOUT` at 0 the port waits for the residue to fall, which the
   specification states as a limit.
 - Design review R4-3 is covered by the switch and output test
   `link_up_timeout`. A VC with a packet waiting at link-up drains only if the

@@ -126,7 +126,7 @@ what they left out is in the sign-off notes.
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) | not recorded |
 | Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each | `make mutants` | 5ed39cb |
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,865 of 2,872) and 98.0% of branches (199 of 203) for the design, every unit at 98.9% of lines and 94.1% of branches or more, 93 of 93 cover points hit, over the 376 tests that passed | `make coverage` | 5ed39cb |
-| Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached, in 138 seconds and 637 CPU seconds with eight tasks at a time. The manual task `inbuf:chains_16` is left out | `make formal` | 5ed39cb |
+| Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached (tasks in the sign-off notes, Formal), in 138 seconds and 637 CPU seconds with eight tasks at a time. The manual task `inbuf:chains_16` is left out | `make formal` | 5ed39cb |
 | Worst setup slack at 400 MHz, slow corner, after synthesis, no wire delays or clock uncertainty | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps | `make synth` | 655be39 |
 | Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` | 655be39 |
 | Layout, radix-16 congestion block, dragonfly, 400 MHz | routed, no DRC, no negative setup or hold slack at either corner | setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted | `make pnr` | not recorded |

@@ -36,7 +36,9 @@ the size for layout, and radix 4 (2 by 2) serves fast tests and formal.
 There is one clock, ``clk_i`` at 400 MHz, and one asynchronous active-low
 reset. Reset assertion is asynchronous, and its release is synchronized at
 the top. Every signal that crosses between tiles is registered at the
-receiving tile, so the top level is wiring only.
+receiving tile, so the top level carries no data-path logic. It holds the
+reset synchronizer, the CSR block with its APB slave, and the OR merge of the
+tiles' register responses and error causes, which it registers once.
 
 Packet path
 -----------

@@ -285,14 +285,24 @@ on seed 1.
        stream must resume after its run.
    * - ``link_loss``
      - radix 4 only
-     - The case of design review DR-1, three rounds. A port's link loses a
-       middle flit of a packet from its upstream, which then holds the rest,
-       and the tail of a packet to its sink. The link goes down within the
-       open-packet timeout and comes back, and full load follows on every
-       port. After the drain every credit must be home on every VC at both
-       ends. On one VC, 24 back-to-back 9-flit packets into the port must
-       cross its ``rx_flit_i`` in 216 cycles, and 24 from another input must
-       leave its ``tx_flit_o`` no slower than before the outages.
+     - The case of design review DR-1, six rounds. A port's link loses a
+       flit each way after its credit was taken. Toward the port it is a
+       middle flit, whose upstream then holds the rest, or a tail lost 0 to
+       3 cycles before the first cycle with ``link_up_i`` low. From the port
+       it is a header, a payload flit or a tail, one tail again 0 to 3 cycles
+       before the link-down, and each position comes up at least once. The
+       link goes down within the open-packet timeout and comes back, and
+       full load follows on every port. The model settles the packet cut at
+       the rx as one link-down count with the flits that arrived, and the
+       packet that left whole as counted in ``TX_PKTS`` and ``TX_FLITS`` but
+       never delivered, while the sink credits the rest of it as a receiver
+       credits what it drops. After the drain of each round every credit
+       must be home on every VC at both ends of every link, and every
+       port's ``BUF_STATUS``, ``TX_CREDIT_STATUS`` and counters must match
+       the model. At the end, on one VC, 24 back-to-back 9-flit packets
+       into the port must cross its ``rx_flit_i`` in 216 cycles, and 24 from
+       another input must leave its ``tx_flit_o`` no slower than before the
+       outages.
    * - ``link_flap``
      - radix 4 only
      - Full load on all ports for six rounds. One port's link goes down, and

@@ -407,6 +407,7 @@ package okr_bfm_pkg;
     int              kept_overtaken_by;  // the header that left before the kept packet, or -1
     bit              kept_strict;  // no drain can take the kept packet, so it must come first
     int unsigned     kept_delivered;
+    bit              lost_ids      [int unsigned];  // packets that lost a flit in the link
 
     // Neighbor policy
     // A packet is released a fixed time after its header or after its tail, whichever is
@@ -557,13 +558,43 @@ package okr_bfm_pkg;
       return 1'b0;
     endfunction
 
+    // A flit lost inside the link never reaches this sink, so it is never credited. The rest
+    // of its packet still arrives and is credited as a receiver credits what it drops: a
+    // payload without its header, or a packet with a hole, which is never delivered.
+    function void link_lost(link_flit_t flit);
+      int unsigned vc;
+      int unsigned id;
+      vc = flit.vc;
+      id = flit.first ? flit.data[63:32] : flit.data[31:0];
+      lost_ids[id] = 1'b1;
+      if (flit.last && open[vc] && current_id[vc] == id) open[vc] = 1'b0;
+      sb.tx_link_loss(port, id, flit.last);
+    endfunction
+
+    function bit lost_flit(link_flit_t flit);
+      if (flit.first) return 1'b0;
+      if (open[flit.vc]) return lost_ids.exists(current_id[flit.vc]);
+      return lost_ids.exists(flit.data[31:0]);
+    endfunction
+
     function void receive(longint unsigned cycle, link_flit_t flit);
       int unsigned vc;
-      int shared_used;
-      longint unsigned when;
       vc = flit.vc;
       if (flit_after_credit[vc] == 0) flit_after_credit[vc] = cycle;
       if (flit.poison) dv_error($sformatf("tx %0d vc %0d: poison set on a tx flit", port, vc));
+
+      // Rest of a packet that lost a flit in the link
+      if (lost_flit(flit)) begin
+        if (flit.last) begin
+          open[vc] = 1'b0;
+          sb.tx_lost_tail(port, flit.data[31:0]);
+          pkts_seen++;
+        end
+        flits_seen++;
+        sb.count_tx_flit(port);
+        take_credit(cycle, flit);
+        return;
+      end
 
       // A packet kept at the link-down starts again whole, before any other packet
       if (flit.first && kept_valid) begin
@@ -616,6 +647,14 @@ package okr_bfm_pkg;
       if (flit.last) pkts_seen++;
       flits_seen++;
       sb.count_tx_flit(port);
+      take_credit(cycle, flit);
+    endfunction
+
+    function void take_credit(longint unsigned cycle, link_flit_t flit);
+      int unsigned vc;
+      int shared_used;
+      longint unsigned when;
+      vc = flit.vc;
 
       // Downstream buffer space
       held[vc]++;

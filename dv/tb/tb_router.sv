@@ -132,22 +132,17 @@ module tb_router #(
   logic [NumPorts-1:0] link_cut;  // link_up_i held low a cycle before the link layer drops it
 
   // A flit lost inside the link after its sender took the credit. The flit whose data matches
-  // never reaches the far end.
+  // never reaches the far end, and the model and the sink learn of it in the cycle it is lost.
   bit   [NumPorts-1:0] lose_rx_armed = '0;
   bit   [NumPorts-1:0] lose_tx_armed = '0;
   bit   [   FlitW-1:0] lose_rx_data  [NumPorts];
   bit   [   FlitW-1:0] lose_tx_data  [NumPorts];
   int unsigned         lose_rx_hits  [NumPorts];
   int unsigned         lose_tx_hits  [NumPorts];
+  longint unsigned     lose_cycle    [NumPorts];  // the cycle of the last flit lost either way
   logic [NumPorts-1:0] rx_lost;
   logic [NumPorts-1:0] tx_lost;
-
-  always @(negedge clk) begin
-    for (int p = 0; p < NumPorts; p++) begin
-      if (rx_lost[p]) lose_rx_hits[p]++;
-      if (tx_lost[p] && link_up[p]) lose_tx_hits[p]++;
-    end
-  end
+  link_flit_t   [NumPorts-1:0] rx_flit_sent;  // from the upstream, before the loss
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     link_flit_t   port_rx_flit;
@@ -181,6 +176,7 @@ module tb_router #(
     assign rx_lost[p] = lose_rx_armed[p] && port_rx_flit.valid &&
         port_rx_flit.data == lose_rx_data[p];
     assign tx_lost[p] = lose_tx_armed[p] && tx_flit[p].valid && tx_flit[p].data == lose_tx_data[p];
+    assign rx_flit_sent[p] = port_rx_flit;
     assign rx_flit[p] = rx_lost[p] ? '0 : port_rx_flit;
     assign port_tx_seen = tx_lost[p] ? '0 : tx_flit[p];
     assign tx_credit[p] = port_tx_credit;
@@ -213,6 +209,39 @@ module tb_router #(
   string           metrics                                  [$];
   bit              clean_test;  // no cause counter may move
   int unsigned     lost_counted;
+
+  // LINK LOSS
+  always @(negedge clk) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (rx_lost[p]) begin
+        lose_rx_hits[p]++;
+        lose_cycle[p] = cycle;
+        rx_link_lost(p, rx_flit_sent[p]);
+      end
+      if (tx_lost[p] && link_up[p]) begin
+        lose_tx_hits[p]++;
+        lose_cycle[p] = cycle;
+        tx_agents[p].link_lost(tx_flit[p]);
+      end
+    end
+  end
+
+  // A tail lost on its way to the rx leaves the packet open there, as a tail the upstream
+  // never sent does.
+  function automatic void rx_link_lost(int unsigned port, link_flit_t flit);
+    int unsigned id;
+    id = flit.first ? flit.data[63:32] : flit.data[31:0];
+    if (sb == null || !sb.pkts.exists(id)) begin
+      dv_error($sformatf("rx %0d: flit of packet %0d lost in the link, which is not a packet in flight",
+                         port, id));
+      return;
+    end
+    sb.rx_link_loss(sb.pkts[id]);
+    if (flit.last) begin
+      rx_agents[port].tail_missing[flit.vc] = sb.pkts[id];
+      rx_agents[port].tail_cycle[flit.vc] = cycle;
+    end
+  endfunction
 
   // CYCLE WATCHDOG
   always @(posedge clk) begin
@@ -768,7 +797,7 @@ module tb_router #(
       end
     endfunction
 
-    task check_counters(int unsigned p);
+    task check_counters(int unsigned p, bit report = 1'b1);
       bit [31:0] data;
       okr_expect expected;
       expected = sb.expect_counts;
@@ -777,7 +806,7 @@ module tb_router #(
         apb_read_expect(port_addr(p, OffCountCause + 4 * c), 32'hFFFF_FFFF, expected.cause[p][c],
                           $sformatf("port %0d COUNT_CAUSE[%0d] (%s)", p, c, cause_e'(c)));
       end
-      if (sb.link_downs[p] != 0) check_lost(p);
+      if (sb.link_downs[p] != 0) check_lost(p, report);
       apb_read_expect(port_addr(p, OffRxPkts), 32'hFFFF_FFFF, expected.rx_pkts[p], $sformatf(
                         "port %0d RX_PKTS", p));
       apb_read_expect(port_addr(p, OffRxFlits), 32'hFFFF_FFFF, expected.rx_flits[p], $sformatf(
@@ -818,13 +847,13 @@ module tb_router #(
     // never came out was drained by the watchdog, at any of its legal outputs, and the lost
     // packets are checked in total over the ports that went down.
 
-    task check_lost(int unsigned p);
+    task check_lost(int unsigned p, bit report);
       bit [31:0] drained;
       bit [31:0] cut;
       apb_read(port_addr(p, OffCountCause + 4 * CauseDrain), drained);
       apb_read(port_addr(p, OffCountCause + 4 * CauseTxLinkDown), cut);
       lost_counted += drained;
-      metrics.push_back($sformatf(
+      if (report) metrics.push_back($sformatf(
                         "METRIC %s link_down port=%0d downs=%0d cut_at_pins=%0d drain_count=%0d tx_link_down_count=%0d",
                         cfg.name(),
                         p,

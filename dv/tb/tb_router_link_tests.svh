@@ -166,12 +166,21 @@
     endtask
 
     // FLIT LOST INSIDE THE LINK
-    // One port's link loses a flit in each direction after the sender took its credit: a middle
-    // flit of a packet from the upstream, which the upstream then holds, and the tail of a
-    // packet to the sink. The link goes down and comes back. Both ends must start the new
-    // session with every credit, so full load follows with nothing held back, every credit is
-    // home on every VC after the drain, and one VC carries back-to-back packets through the
-    // port as fast as before the outage.
+    // One port's link loses a flit in each direction after the sender took its credit. Toward
+    // the port it is a middle flit, whose upstream then holds the rest of the packet, or a tail
+    // in one of the last cycles of the session. From the port it is a header, a payload flit
+    // or a tail, the tail also in one of the last cycles of the session. The link goes down and
+    // comes back, and both ends must start the new session with every credit, so full load
+    // follows with nothing held back and every credit is home on every VC after each drain.
+    // At the end one VC carries back-to-back packets through the port as fast as before.
+    typedef enum int {
+      LossMiddle,  // toward the port, the upstream holding the flit after it
+      LossHeader,
+      LossPayload,
+      LossTail,
+      LossTailAtDown  // 0 to 3 cycles before the first cycle with link_up_i low
+    } loss_e;
+
     localparam int unsigned LineRatePackets = 24;
 
     task line_rate(int unsigned port, int unsigned out_port, int unsigned source, int unsigned vc,
@@ -219,6 +228,50 @@
       tx_span = int'(tx_last - tx_first) + 1;
     endtask
 
+    // Waits for the next flit lost toward (rx) or from (tx) the port.
+    task wait_loss(int unsigned port, bit tx_side, int unsigned hits, string what);
+      int unsigned waited;
+      waited = 0;
+      while ((tx_side ? lose_tx_hits[port] : lose_rx_hits[port]) == hits && waited < 5000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (tx_side) lose_tx_armed[port] = 1'b0;
+      else lose_rx_armed[port] = 1'b0;
+      if ((tx_side ? lose_tx_hits[port] : lose_rx_hits[port]) != hits + 1)
+        dv_error($sformatf("%s: %0d flits lost %s port %0d, expected one", what,
+                           (tx_side ? lose_tx_hits[port] : lose_rx_hits[port]) - hits,
+                           tx_side ? "from" : "toward", port));
+    endtask
+
+    // link_up_i falls gap cycles after the cycle that follows the last lost flit, and the link
+    // layer drops its own link a cycle later.
+    task cut_link_after(int unsigned port, int unsigned gap);
+      while (cycle < lose_cycle[port] + 1 + gap) @(negedge clk);
+      link_cut[port] = 1'b1;
+      rx_agents[port].want_up = 1'b0;
+      @(negedge clk);
+      link_cut[port] = 1'b0;
+    endtask
+
+    // Every port idle, every credit home at both ends of every link, every counter as modeled
+    task check_idle(string what);
+      lost_counted = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (!rx_agents[p].credits_home())
+          dv_error($sformatf("%s: rx %0d still owed credits %p", what, p, rx_agents[p].outstanding));
+        if (!tx_agents[p].credits_home())
+          dv_error($sformatf("%s: tx %0d sink still holds credits %p", what, p, tx_agents[p].held));
+        apb_read_expect(port_addr(p, OffBufStatus), 32'h01FF_01FF, 32'h0100_0000,
+                        $sformatf("%s: port %0d BUF_STATUS", what, p));
+        apb_read_expect(port_addr(p, OffTxCreditStatus), 32'h0001_01FF, 32'h0,
+                        $sformatf("%s: port %0d TX_CREDIT_STATUS", what, p));
+        check_counters(p, 1'b0);
+      end
+      if (lost_counted != sb.lost_total)
+        dv_error($sformatf("%s: %0d packets drained, %0d expected", what, lost_counted, sb.lost_total));
+    endtask
+
     task test_link_loss();
       int unsigned port;
       int unsigned source;
@@ -229,6 +282,8 @@
       int unsigned rx_after;
       int unsigned tx_after;
       int unsigned flits;
+      loss_e in_cases[6];
+      loss_e out_cases[6];
       build_env(1'b0);
       reset_router();
       configure_router();
@@ -241,13 +296,21 @@
       flits = LineRatePackets * MaxPktFlits;
       line_rate(port, out_port, source, vc, rx_before, tx_before);
 
-      for (int round = 0; round < 3; round++) begin
+      // Each loss in each direction at least once, at most one of them at the link-down
+      in_cases = '{LossMiddle, LossMiddle, LossMiddle, LossTailAtDown, LossTailAtDown, LossMiddle};
+      out_cases = '{LossHeader, LossPayload, LossTailAtDown, LossHeader, LossTail, LossPayload};
+      if (rng.chance(50)) out_cases[3] = LossPayload;
+      out_cases[5] = rng.chance(50) ? LossHeader : (rng.chance(50) ? LossPayload : LossTailAtDown);
+
+      for (int round = 0; round < 6; round++) begin
         okr_packet from_port;
         okr_packet to_port;
-        int unsigned lost_index;
-        int unsigned rx_hits;
-        int unsigned tx_hits;
+        int unsigned in_index;
+        int unsigned out_index;
+        int unsigned gap;
         int unsigned waited;
+        string what;
+        what = $sformatf("link_loss round %0d", round);
 
         // Other ports only, so that nothing else crosses the port's link
         traffic_stop = 1'b0;
@@ -255,35 +318,54 @@
           other_traffic(port, 1'b0);
         join_none
 
-        // One flit lost each way. The upstream holds the flit after the lost one, so the packet
-        // is still open at the link-down.
         from_port = uniform_packet(port, other_port(port), MaxPktFlits, 1'b0);
         to_port = uniform_packet(other_port(port), port, MaxPktFlits, 1'b0);
-        lost_index = rng.range(1, MaxPktFlits - 2);
-        rx_agents[port].hold_position[from_port.in_vc] = lost_index + 1;
-        rx_agents[port].hold_cycles[from_port.in_vc] = 1_000_000;
-        lose_rx_data[port] = from_port.payload(lost_index);
-        lose_tx_data[port] = to_port.payload(MaxPktFlits - 1);
-        rx_hits = lose_rx_hits[port];
-        tx_hits = lose_tx_hits[port];
-        lose_rx_armed[port] = 1'b1;
-        lose_tx_armed[port] = 1'b1;
-        send(from_port);
-        send(to_port);
-        waited = 0;
-        while ((lose_rx_hits[port] == rx_hits || lose_tx_hits[port] == tx_hits) && waited < 5000) begin
-          @(posedge clk);
-          waited++;
-        end
-        lose_rx_armed[port] = 1'b0;
-        lose_tx_armed[port] = 1'b0;
-        if (lose_rx_hits[port] != rx_hits + 1 || lose_tx_hits[port] != tx_hits + 1)
-          dv_error($sformatf("round %0d: %0d flits lost toward port %0d and %0d from it, expected one each",
-                             round, lose_rx_hits[port] - rx_hits, port, lose_tx_hits[port] - tx_hits));
+        in_index = in_cases[round] == LossMiddle ? rng.range(1, MaxPktFlits - 2) : MaxPktFlits - 1;
+        case (out_cases[round])
+          LossHeader: out_index = 0;
+          LossPayload: out_index = rng.range(1, MaxPktFlits - 2);
+          default: out_index = MaxPktFlits - 1;
+        endcase
+        gap = rng.below(4);
 
-        // Link-down within the open-packet timeout, then back after 5 to 100 cycles
-        wait_cycles(rng.range(2, 60));
-        rx_agents[port].want_up = 1'b0;
+        // A middle flit toward the port. The upstream holds the flit after it, so the packet is
+        // still open at the link-down.
+        if (in_cases[round] == LossMiddle) begin
+          rx_agents[port].hold_position[from_port.in_vc] = in_index + 1;
+          rx_agents[port].hold_cycles[from_port.in_vc] = 1_000_000;
+          lose_rx_data[port] = from_port.payload(in_index);
+          lose_rx_armed[port] = 1'b1;
+          send(from_port);
+          wait_loss(port, 1'b0, lose_rx_hits[port], what);
+        end
+
+        // A flit from the port with the link up until its packet has left
+        if (out_cases[round] != LossTailAtDown) begin
+          lose_tx_data[port] = to_port.payload(out_index);
+          lose_tx_armed[port] = 1'b1;
+          send(to_port);
+          wait_loss(port, 1'b1, lose_tx_hits[port], what);
+          wait_delivered(to_port, 3000, $sformatf("%s: packet that lost flit %0d", what, out_index));
+        end
+
+        // The tail lost last goes just before the link-down. Otherwise the link goes down
+        // within the open-packet timeout.
+        if (in_cases[round] == LossTailAtDown) begin
+          lose_rx_data[port] = from_port.payload(in_index);
+          lose_rx_armed[port] = 1'b1;
+          send(from_port);
+          wait_loss(port, 1'b0, lose_rx_hits[port], what);
+          cut_link_after(port, gap);
+        end else if (out_cases[round] == LossTailAtDown) begin
+          lose_tx_data[port] = to_port.payload(out_index);
+          lose_tx_armed[port] = 1'b1;
+          send(to_port);
+          wait_loss(port, 1'b1, lose_tx_hits[port], what);
+          cut_link_after(port, gap);
+        end else begin
+          wait_cycles(rng.range(2, 60));
+          rx_agents[port].want_up = 1'b0;
+        end
         waited = 0;
         while (link_up[port] && waited < 100) begin
           @(posedge clk);
@@ -291,30 +373,25 @@
         end
         wait_cycles(4);
         rx_agents[port].hold_position[from_port.in_vc] = 0;
+        $display("tb_router: cycle %0d link down at port %0d, flit %0d lost toward it (%s) and flit %0d from it (%s)",
+                 cycle, port, in_index, in_cases[round].name(), out_index, out_cases[round].name());
 
-        // The router saw one flit fewer of the packet cut at its rx. It sent the whole packet
-        // whose tail the link lost, so that one counts in TX_PKTS and TX_FLITS and not as cut.
-        sb.expect_counts.rx_flits[port]--;
-        if (!to_port.cut) begin
-          dv_error($sformatf("round %0d: the packet that lost its tail was not open at the sink: %s",
-                             round, to_port.describe()));
-        end else begin
-          sb.expect_counts.cause[port][CauseTxLinkDown]--;
-          sb.tx_cut_count[port]--;
-          sb.expect_counts.tx_pkts_min[port]++;
-          sb.expect_counts.tx_pkts_max[port]++;
-          sb.expect_counts.tx_flits_min[port] += MaxPktFlits;
-          sb.expect_counts.tx_flits_max[port] += MaxPktFlits;
-          sb.obs_tx_pkts[port]++;
-          sb.obs_tx_flits[port]++;
-        end
+        // The model's fate of both packets: the one cut at the rx counts once as link down at
+        // the port, the one that left whole counts in TX_PKTS and is never delivered
+        if (from_port.pred.fate != FateDrop || from_port.pred.cause != CauseLinkDown ||
+            from_port.nflits != in_index)
+          dv_error($sformatf("%s: packet that lost flit %0d toward the port not cut with %0d flits: %s",
+                             what, in_index, in_index, from_port.describe()));
+        if (!to_port.tx_lost || !to_port.done || to_port.cut)
+          dv_error($sformatf("%s: packet that lost flit %0d from the port not settled as lost in the link: %s",
+                             what, out_index, to_port.describe()));
+
+        // Back up, then full load on every port, through the port as well
         wait_cycles(rng.range(5, 100));
         rx_agents[port].want_up = 1'b1;
         wait_link(port, 100);
         traffic_stop = 1'b1;
         wait_cycles(2);
-
-        // Full load on every port, through the port as well
         traffic_stop = 1'b0;
         fork
           full_load_traffic();
@@ -322,14 +399,19 @@
         wait_cycles(1000);
         traffic_stop = 1'b1;
         wait_cycles(2);
-        wait_all_sent(50000, $sformatf("link_loss round %0d", round));
+        wait_all_sent(50000, what);
+        wait_quiet();
+        check_idle(what);
       end
 
       // Back-to-back packets through the port, in and out, as before the outages
       line_rate(port, out_port, source, vc, rx_after, tx_after);
       metrics.push_back($sformatf(
-          "METRIC %s link_loss port=%0d vc=%0d flits=%0d rx_span_before=%0d rx_span_after=%0d tx_span_before=%0d tx_span_after=%0d",
-          cfg.name(), port, vc, flits, rx_before, rx_after, tx_before, tx_after));
+          "METRIC %s link_loss port=%0d vc=%0d flits=%0d rx_span_before=%0d rx_span_after=%0d tx_span_before=%0d tx_span_after=%0d lost_in_link_from_port=%0d",
+          cfg.name(), port, vc, flits, rx_before, rx_after, tx_before, tx_after, sb.link_lost[port]));
+      if (sb.link_lost[port] != 6)
+        dv_error($sformatf("port %0d: %0d packets lost a flit in the link after leaving it, expected 6",
+                           port, sb.link_lost[port]));
       if (rx_before != flits || rx_after != flits)
         dv_error($sformatf("port %0d: %0d back-to-back flits took %0d cycles at rx_flit_i before the outages and %0d after",
                            port, flits, rx_before, rx_after));

@@ -24,6 +24,7 @@ package okr_sb_pkg;
     int unsigned lost_total;
     bit stuck_port[MaxPorts];
     int unsigned drained[MaxPorts];
+    int unsigned link_lost[MaxPorts];  // left the port whole, then lost a flit in the link
 
     // Latency by packet length, header at rx pins to header at tx pins
     int unsigned lat_count[MaxPktFlits+1];
@@ -68,6 +69,7 @@ package okr_sb_pkg;
         lost[p] = 0;
         stuck_port[p] = 1'b0;
         drained[p] = 0;
+        link_lost[p] = 0;
         for (int v = 0; v < NumVcs; v++) stream_count[p][v] = 0;
       end
       for (int l = 0; l <= MaxPktFlits; l++) begin
@@ -168,9 +170,46 @@ package okr_sb_pkg;
       endcase
       expect_counts.unaccount(pkt, cfg.ports);
       if (pkt.pred.fate == FateDeliver) pending--;
-      pkt.nflits = flits_sent;
+      pkt.nflits = flits_sent - pkt.rx_lost;
       if (!found) pkt.pred = pred_drop(CauseLinkDown);
       expect_counts.account(pkt, cfg.ports);
+    endfunction
+
+    // LOSS INSIDE THE LINK
+    // A flit lost between the upstream and the rx never reaches the router, which counts one
+    // flit fewer when the packet is cut at the link-down.
+    function void rx_link_loss(okr_packet pkt);
+      pkt.rx_lost++;
+    endfunction
+
+    // A flit lost between the tx and the sink has left the router, so it counts in TX_FLITS,
+    // and the packet counts in TX_PKTS once its last flit has left. The router sees no fault,
+    // so no cause is counted, and the sink never delivers the packet.
+    function void tx_link_loss(int unsigned port, int unsigned id, bit last);
+      okr_packet pkt;
+      if (!pkts.exists(id) || pkts[id].pred.fate != FateDeliver || pkts[id].done) begin
+        dv_error($sformatf("tx %0d: flit of packet %0d lost in the link, which is not a packet in flight",
+                           port, id));
+        return;
+      end
+      pkt = pkts[id];
+      pkt.tx_lost = 1'b1;
+      obs_tx_flits[port]++;
+      if (last) tx_lost_tail(port, id);
+    endfunction
+
+    // The last flit of a packet that lost a flit in the link has left the tx
+    function void tx_lost_tail(int unsigned port, int unsigned id);
+      okr_packet pkt;
+      if (!pkts.exists(id) || !pkts[id].tx_lost) return;
+      pkt = pkts[id];
+      obs_tx_pkts[port]++;
+      expect_counts.deliver_pkts--;
+      expect_counts.deliver_flits -= pkt.len;
+      pending--;
+      pkt.done = 1'b1;
+      link_lost[port]++;
+      pkts.delete(id);
     endfunction
 
     // A packet open at the tx when the link falls loses its rest and is counted at its output.

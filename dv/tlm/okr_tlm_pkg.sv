@@ -570,6 +570,8 @@ package okr_tlm_pkg;
     int unsigned           out_vc;
     bit                    ignore_credits;  // sent whatever the credit state, as a bad neighbor
     int unsigned           uncredited;  // flits that find no slot and are never credited
+    int unsigned           rx_lost;  // flits lost inside the link before the rx
+    bit                    tx_lost;  // a flit lost inside the link after the tx sent it
 
     function new(int unsigned id_value);
       id = id_value;
@@ -583,6 +585,8 @@ package okr_tlm_pkg;
       cut = 1'b0;
       ignore_credits = 1'b0;
       uncredited = 0;
+      rx_lost = 0;
+      tx_lost = 1'b0;
       tail_cycle = 0;
       out_cycle = 0;
     endfunction

@@ -56,7 +56,9 @@ case yet, the column says so.
        input buffer test ``link_down`` checks that ``ready_o`` stays low while
        the output's tx discard flag is set. Router test
        ``port_reset_discard`` (radix 4) clears port reset while the tx
-       discards a backlog on several VCs
+       discards a backlog on several VCs, and ``port_reset_tail`` (radix 4)
+       checks through ``TX_CREDIT_STATUS`` that ``ready_o`` stays low until
+       the last discard has reached its tail
    * - DR-3
      - A 10-flit packet with last on the tenth flit passes the checker, and
        the payload of a packet with a bad header check is counted again as

@@ -283,6 +283,26 @@ on seed 1.
        backlog must leave whole. In each stream the packets not delivered
        must be one run, in all equal to the count, and in some round a
        stream must resume after its run.
+   * - ``port_reset_tail``
+     - radix 4 only
+     - The release of port reset at a discard's tail (design review DR-2),
+       ten rounds. The stopped neighbor of one output holds every credit that
+       9-flit packets can take, and one 9-flit packet per output VC waits at
+       the head of the column buffer of the next row, with its tail behind
+       it. In the dragonfly build the output is a local port and one input of
+       that row a global port, so that the packets take six VCs. Port reset
+       is set and cleared a little later in each round (by half the number of
+       VCs per round), while ``TX_CREDIT_STATUS`` is read back to back.
+       Nothing else is bound for the output, so in a round where every packet
+       is discarded a busy tx means a discard still running to its tail.
+       ``ready_o`` must then be low at the start of every read that shows the
+       tx busy, ``STATUS`` read before such a read must show no ready and no
+       session, and ``ready_o`` must rise within 64 cycles (a testbench
+       bound) of the first read that shows the tx idle. In every round each
+       packet is discarded whole or sent whole after the release, the
+       discards equal the rise of ``COUNT_CAUSE[17]``, which must not rise
+       after ``ready_o``, and each stream then carries its next packet. The
+       clear must fall inside a discard in at least one round.
    * - ``link_loss``
      - radix 4 only
      - The case of design review DR-1, six rounds. A port's link loses a

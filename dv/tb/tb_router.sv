@@ -6178,6 +6178,7 @@ module tb_router #(
       "credit_round_trip": tests.test_credit_round_trip();
       "wdog_neighbor": tests.test_wdog_neighbor();
       "port_reset_discard": tests.test_port_reset_discard();
+      "port_reset_tail": tests.test_port_reset_tail();
       "link_loss": tests.test_link_loss();
       "counter_clear": tests.test_counter_clear();
       "drain_clear": tests.test_drain_clear();

@@ -165,6 +165,286 @@
       drain_and_check();
     endtask
 
+    // PORT RESET CLEARED BEFORE A DISCARD'S TAIL
+    // The victim's downstream holds every credit that 9-flit packets can take, and one 9-flit
+    // packet per output VC waits at the head of one column buffer of the victim's output, its
+    // tail one buffer behind. Port reset discards all of them at once and is cleared a little
+    // later in each round, so that in some rounds the clear comes while those discards still
+    // run to their tails. Nothing else is bound for the output, so TX_CREDIT_STATUS shows the tx busy
+    // exactly until the last tail is gone, and ready_o must be low at the start of every read
+    // that shows it busy. The port may then come back, and each stream carries its next
+    // packet whole.
+    localparam int unsigned TailRounds = 10;
+    localparam int unsigned TailReadyBound = 64;  // testbench bound, last busy read to ready_o
+
+    typedef struct {
+      longint unsigned start;
+      longint unsigned finish;
+      bit              ready_at_start;
+      bit              busy;
+    } busy_poll_t;
+
+    longint unsigned ready_rise;
+
+    // No credit leaves the port from the write that sets port reset to the next link-up
+    task watch_credits_until_up(int unsigned port);
+      @(negedge clk);
+      while (link_up[port]) begin
+        if (rx_credit[port].valid) dv_error($sformatf("port %0d returned a credit in port reset", port));
+        @(negedge clk);
+      end
+      while (!link_up[port]) begin
+        if (rx_credit[port].valid) dv_error($sformatf("port %0d returned a credit in port reset", port));
+        @(negedge clk);
+      end
+    endtask
+
+    task watch_ready_rise(int unsigned port);
+      ready_rise = 0;
+      @(negedge clk);
+      while (!ready[port]) @(negedge clk);
+      ready_rise = cycle;
+    endtask
+
+    // One (input, input VC) of the source row per output VC that a packet to the victim can take
+    int unsigned tail_sources[$];
+    int unsigned tail_vcs[$];
+
+    function void pick_tail_sources(int unsigned row, int unsigned victim);
+      bit [NumVcs-1:0] taken;
+      taken = '0;
+      tail_sources.delete();
+      tail_vcs.delete();
+      for (int c = 0; c < int'(NumCols); c++) begin
+        int unsigned source;
+        source = row * NumCols + c;
+        if (source == victim) continue;
+        for (int v = 0; v < NumVcs; v++) begin
+          okr_packet pkt;
+          bit [NumVcs-1:0] out_vcs;
+          if (!cfg.in_vc_legal(source, v)) continue;
+          pkt = vc_packet(source, v, victim, MaxPktFlits);
+          out_vcs = pkt.pred.legal[victim*NumVcs+:NumVcs];
+          if (pkt.pred.fate != FateDeliver || $countones(out_vcs) != 1 || (out_vcs & taken) != '0) continue;
+          taken |= out_vcs;
+          tail_sources.push_back(source);
+          tail_vcs.push_back(v);
+        end
+      end
+    endfunction
+
+    task test_port_reset_tail();
+      int unsigned victim;
+      int unsigned row;
+      int unsigned in_use;
+      int unsigned mid_rounds;
+      int unsigned held_rounds;
+      int unsigned late_rounds;
+      int unsigned polls_busy_total;
+      bit [31:0] count_final;
+      build_env(1'b0);
+      victim = rng.below(NumPorts);
+      cfg.wdog_timeout[victim] = 0;  // no drain, so only port reset discards
+
+      // The packets come from the next row. In the dragonfly build the victim is a local port
+      // and an input of that row a global port, so that they leave on levels 0 to 2 and six
+      // VCs rather than two.
+      row = (victim / NumCols + 1) % NumRows;
+      if (Build == BuildDragonfly) begin
+        cfg.role[victim] = RoleLocal;
+        cfg.role[row * NumCols] = RoleGlobal;
+      end
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      pick_tail_sources(row, victim);
+      in_use = tail_vcs.size() * VcReserve + (SharedSlots / MaxPktFlits) * MaxPktFlits;
+      apb_read(port_addr(victim, OffCountCause + 4 * CauseTxPortReset), count_final);
+      mid_rounds = 0;
+      held_rounds = 0;
+      late_rounds = 0;
+      polls_busy_total = 0;
+
+      for (int round = 0; round < int'(TailRounds); round++) begin
+        okr_packet fill[$];
+        okr_packet next[$];
+        busy_poll_t polls[$];
+        int unsigned first;
+        int unsigned delay;
+        int unsigned waited;
+        int unsigned discarded;
+        int unsigned later;
+        int unsigned streams_after;
+        int unsigned settled;
+        int unsigned busy_polls;
+        longint unsigned clear_done;
+        longint unsigned last_busy;
+        longint unsigned first_idle;
+        bit [31:0] count_before;
+        bit [31:0] count_at_ready;
+        bit [31:0] data;
+        bit [31:0] status;
+        bit count_read;
+        bit all_discarded;
+        count_before = count_final;
+
+        // The downstream's advertisement is paid, then it stops and 9-flit packets take every
+        // reserve of the VCs in use and all but 4 credits of the shared pool
+        waited = 0;
+        while (!tx_agents[victim].advertisement_paid() && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        tx_agents[victim].policy = CreditStop;
+        foreach (tail_vcs[i]) fill.push_back(vc_packet(tail_sources[i], tail_vcs[i], victim, MaxPktFlits));
+        for (int n = 0; n < int'(SharedSlots / MaxPktFlits); n++) begin
+          int unsigned pick;
+          pick = rng.below(tail_vcs.size());
+          fill.push_back(vc_packet(tail_sources[pick], tail_vcs[pick], victim, MaxPktFlits));
+        end
+        foreach (fill[i]) send(fill[i]);
+        foreach (fill[i]) wait_delivered(fill[i], 5000, $sformatf("round %0d filler", round));
+        wait_output_still(victim, 40);
+        apb_read_expect(port_addr(victim, OffTxCreditStatus), 32'h0001_01FF, in_use,
+                        $sformatf("round %0d: port %0d TX_CREDIT_STATUS with the downstream full", round, victim));
+
+        // One 9-flit packet per output VC, none of which fits, so that no packet waits behind
+        // another for its output VC
+        first = backlog.size();
+        foreach (tail_vcs[i]) begin
+          okr_packet pkt;
+          pkt = vc_packet(tail_sources[i], tail_vcs[i], victim, MaxPktFlits);
+          send(pkt);
+          backlog.push_back(pkt);
+        end
+        for (int i = int'(first); i < backlog.size(); i++) wait_sent(backlog[i], 3000, "backlog packet");
+        wait_cycles(64);
+        apb_read_expect(port_addr(victim, OffTxCreditStatus), 32'h0001_01FF, 32'h0001_0000 | in_use,
+                        $sformatf("round %0d: port %0d TX_CREDIT_STATUS with the backlog waiting", round, victim));
+        for (int i = int'(first); i < backlog.size(); i++) begin
+          if (backlog[i].started) dv_error($sformatf("round %0d: %s started without credits", round, backlog[i].describe()));
+        end
+
+        // Port reset, cleared after a delay that walks across the discards
+        rx_agents[victim].ready_may_fall = 1'b1;
+        apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h01});
+        rx_agents[victim].want_up = 1'b0;
+        fork
+          watch_credits_until_up(victim);
+        join_none
+        delay = round * tail_vcs.size() / 2 + rng.below(2);
+        wait_cycles(delay);
+        apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h00});
+        clear_done = cycle;
+        fork
+          watch_ready_rise(victim);
+        join_none
+        tx_agents[victim].policy = CreditImmediate;
+        rx_agents[victim].want_up = 1'b1;
+
+        // The port stays down while the tx is busy. A read that begins with ready_o high must
+        // not show it busy unless a packet waits for the next session. STATUS is read once,
+        // between the first two reads.
+        count_read = 1'b0;
+        status = '0;
+        do begin
+          busy_poll_t poll;
+          if (polls.size() == 1) apb_read(port_addr(victim, OffStatus), status);
+          if (ready[victim] && !count_read) begin
+            apb_read(port_addr(victim, OffCountCause + 4 * CauseTxPortReset), count_at_ready);
+            count_read = 1'b1;
+          end
+          poll.start = cycle;
+          poll.ready_at_start = ready[victim];
+          apb_read(port_addr(victim, OffTxCreditStatus), data);
+          poll.finish = cycle;
+          poll.busy = data[16];
+          polls.push_back(poll);
+        end while (data[16] && cycle < clear_done + 20000);
+        if (data[16]) dv_error($sformatf("round %0d: port %0d tx still busy 20000 cycles after the clear", round, victim));
+        waited = 0;
+        while (ready_rise == 0 && waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (ready_rise == 0) dv_error($sformatf("round %0d: port %0d ready_o not back after port reset", round, victim));
+        if (!count_read) apb_read(port_addr(victim, OffCountCause + 4 * CauseTxPortReset), count_at_ready);
+        wait_link(victim, 100);
+        rx_agents[victim].ready_may_fall = 1'b0;
+
+        // Every packet of the round is discarded whole in port reset or sent whole after it
+        wait_output_still(victim, 200);
+        apb_read(port_addr(victim, OffCountCause + 4 * CauseTxPortReset), count_final);
+        check_discard_runs(first, round, discarded, later, streams_after);
+        settled = sb.settle_port_reset(victim);
+        if (settled != discarded || count_final - count_before != discarded)
+          dv_error($sformatf("round %0d: %0d packets not delivered, %0d settled, COUNT_CAUSE[17] rose by %0d",
+                             round, discarded, settled, count_final - count_before));
+        if (count_at_ready != count_final)
+          dv_error($sformatf("round %0d: COUNT_CAUSE[17] rose by %0d when ready_o rose and by %0d in all",
+                             round, count_at_ready - count_before, count_final - count_before));
+
+        // With every packet discarded, a busy tx means a discard still running, so ready_o
+        // must be low at the start of each busy read and rise once the tx is idle
+        all_discarded = discarded == backlog.size() - first;
+        busy_polls = 0;
+        last_busy = 0;
+        first_idle = 0;
+        foreach (polls[i]) begin
+          if (polls[i].busy) begin
+            busy_polls++;
+            last_busy = polls[i].start;
+          end else if (first_idle == 0) begin
+            first_idle = polls[i].finish;
+          end
+          if (all_discarded && polls[i].busy && polls[i].ready_at_start)
+            dv_error($sformatf("round %0d: port %0d ready_o rose in cycle %0d, and a read from cycle %0d to %0d still shows a discard begun in port reset under way",
+                               round, victim, ready_rise, polls[i].start, polls[i].finish));
+        end
+        if (all_discarded && polls.size() > 1 && polls[1].busy && status[2:0] != 3'b000)
+          dv_error($sformatf("round %0d: port %0d STATUS 0x%08h before a read that shows a discard under way",
+                             round, victim, status));
+        if (all_discarded && ready_rise > first_idle + TailReadyBound)
+          dv_error($sformatf("round %0d: port %0d ready_o rose in cycle %0d, %0d cycles after the tx was seen idle",
+                             round, victim, ready_rise, ready_rise - first_idle));
+        if (!all_discarded) held_rounds++;
+        else if (busy_polls != 0) mid_rounds++;
+        else late_rounds++;
+        if (all_discarded) polls_busy_total += busy_polls;
+        metrics.push_back($sformatf(
+            "METRIC %s port_reset_tail round=%0d port=%0d delay=%0d discarded=%0d sent_after_clear=%0d busy_reads=%0d clear_to_ready=%0d last_busy_read_to_ready=%0d",
+            cfg.name(), round, victim, delay, discarded, later, busy_polls,
+            longint'(ready_rise) - longint'(clear_done),
+            busy_polls != 0 ? longint'(ready_rise) - longint'(last_busy) : 0));
+
+        // Each stream carries its next packet whole
+        for (int i = int'(first); i < backlog.size(); i++) begin
+          okr_packet pkt;
+          pkt = vc_packet(backlog[i].in_port, backlog[i].in_vc, victim, random_length());
+          send(pkt);
+          next.push_back(pkt);
+        end
+        foreach (next[i]) wait_delivered(next[i], 5000, $sformatf("round %0d: packet after the discards", round));
+      end
+
+      // The clear must have come, in some round, while a discard still ran to its tail
+      metrics.push_back($sformatf(
+          "METRIC %s port_reset_tail rounds=%0d clear_inside_discard=%0d clear_after_discards=%0d packets_kept=%0d busy_reads_with_ready_low=%0d",
+          cfg.name(), TailRounds, mid_rounds, late_rounds, held_rounds, polls_busy_total));
+      if (mid_rounds == 0) dv_error("port reset was never cleared while a discard ran to its tail");
+
+      // Traffic both ways through the port, then the drain check
+      traffic_stop = 1'b0;
+      fork
+        other_traffic(victim, 1'b1);
+      join_none
+      wait_cycles(1500);
+      traffic_stop = 1'b1;
+      wait_cycles(2);
+      drain_and_check();
+    endtask
+
     // FLIT LOST INSIDE THE LINK
     // One port's link loses a flit in each direction after the sender took its credit. Toward
     // the port it is a middle flit, whose upstream then holds the rest of the packet, or a tail

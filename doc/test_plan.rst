@@ -307,10 +307,10 @@ on seed 1.
      - radix 4 only
      - The case of design review DR-1, six rounds. A port's link loses a
        flit each way after its credit was taken. Toward the port it is a
-       middle flit, whose upstream then holds the rest, or a tail lost 0 to
-       3 cycles before the first cycle with ``link_up_i`` low. From the port
-       it is a header, a payload flit or a tail, one tail again 0 to 3 cycles
-       before the link-down, and each position comes up at least once. The
+       middle flit, whose upstream then holds the rest, or a tail lost in one
+       of the last four cycles of the session. From the port it is a header,
+       a payload flit or a tail, one tail again in the last four cycles, and
+       each position comes up at least once. The
        link goes down within the open-packet timeout and comes back, and
        full load follows on every port. The model settles the packet cut at
        the rx as one link-down count with the flits that arrived, and the

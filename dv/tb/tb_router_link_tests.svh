@@ -458,7 +458,7 @@
       LossHeader,
       LossPayload,
       LossTail,
-      LossTailAtDown  // 0 to 3 cycles before the first cycle with link_up_i low
+      LossTailAtDown  // in one of the last four cycles of the session
     } loss_e;
 
     localparam int unsigned LineRatePackets = 24;

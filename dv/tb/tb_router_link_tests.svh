@@ -165,13 +165,302 @@
       drain_and_check();
     endtask
 
+    // PORT RESET CLEARED BEFORE A DISCARD'S TAIL
+    // The victim's downstream holds every credit that 9-flit packets can take, and one 9-flit
+    // packet per output VC waits at the head of one column buffer of the victim's output, its
+    // tail one buffer behind. Port reset discards all of them at once and is cleared a little
+    // later in each round, so that in some rounds the clear comes while those discards still
+    // run to their tails. Nothing else is bound for the output, so TX_CREDIT_STATUS shows the tx busy
+    // exactly until the last tail is gone, and ready_o must be low at the start of every read
+    // that shows it busy. The port may then come back, and each stream carries its next
+    // packet whole.
+    localparam int unsigned TailRounds = 10;
+    localparam int unsigned TailReadyBound = 64;  // testbench bound, last busy read to ready_o
+
+    typedef struct {
+      longint unsigned start;
+      longint unsigned finish;
+      bit              ready_at_start;
+      bit              busy;
+    } busy_poll_t;
+
+    longint unsigned ready_rise;
+
+    // No credit leaves the port from the write that sets port reset to the next link-up
+    task watch_credits_until_up(int unsigned port);
+      @(negedge clk);
+      while (link_up[port]) begin
+        if (rx_credit[port].valid) dv_error($sformatf("port %0d returned a credit in port reset", port));
+        @(negedge clk);
+      end
+      while (!link_up[port]) begin
+        if (rx_credit[port].valid) dv_error($sformatf("port %0d returned a credit in port reset", port));
+        @(negedge clk);
+      end
+    endtask
+
+    task watch_ready_rise(int unsigned port);
+      ready_rise = 0;
+      @(negedge clk);
+      while (!ready[port]) @(negedge clk);
+      ready_rise = cycle;
+    endtask
+
+    // One (input, input VC) of the source row per output VC that a packet to the victim can take
+    int unsigned tail_sources[$];
+    int unsigned tail_vcs[$];
+
+    function void pick_tail_sources(int unsigned row, int unsigned victim);
+      bit [NumVcs-1:0] taken;
+      taken = '0;
+      tail_sources.delete();
+      tail_vcs.delete();
+      for (int c = 0; c < int'(NumCols); c++) begin
+        int unsigned source;
+        source = row * NumCols + c;
+        if (source == victim) continue;
+        for (int v = 0; v < NumVcs; v++) begin
+          okr_packet pkt;
+          bit [NumVcs-1:0] out_vcs;
+          if (!cfg.in_vc_legal(source, v)) continue;
+          pkt = vc_packet(source, v, victim, MaxPktFlits);
+          out_vcs = pkt.pred.legal[victim*NumVcs+:NumVcs];
+          if (pkt.pred.fate != FateDeliver || $countones(out_vcs) != 1 || (out_vcs & taken) != '0) continue;
+          taken |= out_vcs;
+          tail_sources.push_back(source);
+          tail_vcs.push_back(v);
+        end
+      end
+    endfunction
+
+    task test_port_reset_tail();
+      int unsigned victim;
+      int unsigned row;
+      int unsigned in_use;
+      int unsigned mid_rounds;
+      int unsigned held_rounds;
+      int unsigned late_rounds;
+      int unsigned polls_busy_total;
+      bit [31:0] count_final;
+      build_env(1'b0);
+      victim = rng.below(NumPorts);
+      cfg.wdog_timeout[victim] = 0;  // no drain, so only port reset discards
+
+      // The packets come from the next row. In the dragonfly build the victim is a local port
+      // and an input of that row a global port, so that they leave on levels 0 to 2 and six
+      // VCs rather than two.
+      row = (victim / NumCols + 1) % NumRows;
+      if (Build == BuildDragonfly) begin
+        cfg.role[victim] = RoleLocal;
+        cfg.role[row * NumCols] = RoleGlobal;
+      end
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      pick_tail_sources(row, victim);
+      in_use = tail_vcs.size() * VcReserve + (SharedSlots / MaxPktFlits) * MaxPktFlits;
+      apb_read(port_addr(victim, OffCountCause + 4 * CauseTxPortReset), count_final);
+      mid_rounds = 0;
+      held_rounds = 0;
+      late_rounds = 0;
+      polls_busy_total = 0;
+
+      for (int round = 0; round < int'(TailRounds); round++) begin
+        okr_packet fill[$];
+        okr_packet next[$];
+        busy_poll_t polls[$];
+        int unsigned first;
+        int unsigned delay;
+        int unsigned waited;
+        int unsigned discarded;
+        int unsigned later;
+        int unsigned streams_after;
+        int unsigned settled;
+        int unsigned busy_polls;
+        longint unsigned clear_done;
+        longint unsigned last_busy;
+        longint unsigned first_idle;
+        bit [31:0] count_before;
+        bit [31:0] count_at_ready;
+        bit [31:0] data;
+        bit [31:0] status;
+        bit count_read;
+        bit all_discarded;
+        count_before = count_final;
+
+        // The downstream's advertisement is paid, then it stops and 9-flit packets take every
+        // reserve of the VCs in use and all but 4 credits of the shared pool
+        waited = 0;
+        while (!tx_agents[victim].advertisement_paid() && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        tx_agents[victim].policy = CreditStop;
+        foreach (tail_vcs[i]) fill.push_back(vc_packet(tail_sources[i], tail_vcs[i], victim, MaxPktFlits));
+        for (int n = 0; n < int'(SharedSlots / MaxPktFlits); n++) begin
+          int unsigned pick;
+          pick = rng.below(tail_vcs.size());
+          fill.push_back(vc_packet(tail_sources[pick], tail_vcs[pick], victim, MaxPktFlits));
+        end
+        foreach (fill[i]) send(fill[i]);
+        foreach (fill[i]) wait_delivered(fill[i], 5000, $sformatf("round %0d filler", round));
+        wait_output_still(victim, 40);
+        apb_read_expect(port_addr(victim, OffTxCreditStatus), 32'h0001_01FF, in_use,
+                        $sformatf("round %0d: port %0d TX_CREDIT_STATUS with the downstream full", round, victim));
+
+        // One 9-flit packet per output VC, none of which fits, so that no packet waits behind
+        // another for its output VC
+        first = backlog.size();
+        foreach (tail_vcs[i]) begin
+          okr_packet pkt;
+          pkt = vc_packet(tail_sources[i], tail_vcs[i], victim, MaxPktFlits);
+          send(pkt);
+          backlog.push_back(pkt);
+        end
+        for (int i = int'(first); i < backlog.size(); i++) wait_sent(backlog[i], 3000, "backlog packet");
+        wait_cycles(64);
+        apb_read_expect(port_addr(victim, OffTxCreditStatus), 32'h0001_01FF, 32'h0001_0000 | in_use,
+                        $sformatf("round %0d: port %0d TX_CREDIT_STATUS with the backlog waiting", round, victim));
+        for (int i = int'(first); i < backlog.size(); i++) begin
+          if (backlog[i].started) dv_error($sformatf("round %0d: %s started without credits", round, backlog[i].describe()));
+        end
+
+        // Port reset, cleared after a delay that walks across the discards
+        rx_agents[victim].ready_may_fall = 1'b1;
+        apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h01});
+        rx_agents[victim].want_up = 1'b0;
+        fork
+          watch_credits_until_up(victim);
+        join_none
+        delay = round * tail_vcs.size() / 2 + rng.below(2);
+        wait_cycles(delay);
+        apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h00});
+        clear_done = cycle;
+        fork
+          watch_ready_rise(victim);
+        join_none
+        tx_agents[victim].policy = CreditImmediate;
+        rx_agents[victim].want_up = 1'b1;
+
+        // The port stays down while the tx is busy. A read that begins with ready_o high must
+        // not show it busy unless a packet waits for the next session. STATUS is read once,
+        // between the first two reads.
+        count_read = 1'b0;
+        status = '0;
+        do begin
+          busy_poll_t poll;
+          if (polls.size() == 1) apb_read(port_addr(victim, OffStatus), status);
+          if (ready[victim] && !count_read) begin
+            apb_read(port_addr(victim, OffCountCause + 4 * CauseTxPortReset), count_at_ready);
+            count_read = 1'b1;
+          end
+          poll.start = cycle;
+          poll.ready_at_start = ready[victim];
+          apb_read(port_addr(victim, OffTxCreditStatus), data);
+          poll.finish = cycle;
+          poll.busy = data[16];
+          polls.push_back(poll);
+        end while (data[16] && cycle < clear_done + 20000);
+        if (data[16]) dv_error($sformatf("round %0d: port %0d tx still busy 20000 cycles after the clear", round, victim));
+        waited = 0;
+        while (ready_rise == 0 && waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (ready_rise == 0) dv_error($sformatf("round %0d: port %0d ready_o not back after port reset", round, victim));
+        if (!count_read) apb_read(port_addr(victim, OffCountCause + 4 * CauseTxPortReset), count_at_ready);
+        wait_link(victim, 100);
+        rx_agents[victim].ready_may_fall = 1'b0;
+
+        // Every packet of the round is discarded whole in port reset or sent whole after it
+        wait_output_still(victim, 200);
+        apb_read(port_addr(victim, OffCountCause + 4 * CauseTxPortReset), count_final);
+        check_discard_runs(first, round, discarded, later, streams_after);
+        settled = sb.settle_port_reset(victim);
+        if (settled != discarded || count_final - count_before != discarded)
+          dv_error($sformatf("round %0d: %0d packets not delivered, %0d settled, COUNT_CAUSE[17] rose by %0d",
+                             round, discarded, settled, count_final - count_before));
+        if (count_at_ready != count_final)
+          dv_error($sformatf("round %0d: COUNT_CAUSE[17] rose by %0d when ready_o rose and by %0d in all",
+                             round, count_at_ready - count_before, count_final - count_before));
+
+        // With every packet discarded, a busy tx means a discard still running, so ready_o
+        // must be low at the start of each busy read and rise once the tx is idle
+        all_discarded = discarded == backlog.size() - first;
+        busy_polls = 0;
+        last_busy = 0;
+        first_idle = 0;
+        foreach (polls[i]) begin
+          if (polls[i].busy) begin
+            busy_polls++;
+            last_busy = polls[i].start;
+          end else if (first_idle == 0) begin
+            first_idle = polls[i].finish;
+          end
+          if (all_discarded && polls[i].busy && polls[i].ready_at_start)
+            dv_error($sformatf("round %0d: port %0d ready_o rose in cycle %0d, and a read from cycle %0d to %0d still shows a discard begun in port reset under way",
+                               round, victim, ready_rise, polls[i].start, polls[i].finish));
+        end
+        if (all_discarded && polls.size() > 1 && polls[1].busy && status[2:0] != 3'b000)
+          dv_error($sformatf("round %0d: port %0d STATUS 0x%08h before a read that shows a discard under way",
+                             round, victim, status));
+        if (all_discarded && ready_rise > first_idle + TailReadyBound)
+          dv_error($sformatf("round %0d: port %0d ready_o rose in cycle %0d, %0d cycles after the tx was seen idle",
+                             round, victim, ready_rise, ready_rise - first_idle));
+        if (!all_discarded) held_rounds++;
+        else if (busy_polls != 0) mid_rounds++;
+        else late_rounds++;
+        if (all_discarded) polls_busy_total += busy_polls;
+        metrics.push_back($sformatf(
+            "METRIC %s port_reset_tail round=%0d port=%0d delay=%0d discarded=%0d sent_after_clear=%0d busy_reads=%0d clear_to_ready=%0d last_busy_read_to_ready=%0d",
+            cfg.name(), round, victim, delay, discarded, later, busy_polls,
+            longint'(ready_rise) - longint'(clear_done),
+            busy_polls != 0 ? longint'(ready_rise) - longint'(last_busy) : 0));
+
+        // Each stream carries its next packet whole
+        for (int i = int'(first); i < backlog.size(); i++) begin
+          okr_packet pkt;
+          pkt = vc_packet(backlog[i].in_port, backlog[i].in_vc, victim, random_length());
+          send(pkt);
+          next.push_back(pkt);
+        end
+        foreach (next[i]) wait_delivered(next[i], 5000, $sformatf("round %0d: packet after the discards", round));
+      end
+
+      // The clear must have come, in some round, while a discard still ran to its tail
+      metrics.push_back($sformatf(
+          "METRIC %s port_reset_tail rounds=%0d clear_inside_discard=%0d clear_after_discards=%0d packets_kept=%0d busy_reads_with_ready_low=%0d",
+          cfg.name(), TailRounds, mid_rounds, late_rounds, held_rounds, polls_busy_total));
+      if (mid_rounds == 0) dv_error("port reset was never cleared while a discard ran to its tail");
+
+      // Traffic both ways through the port, then the drain check
+      traffic_stop = 1'b0;
+      fork
+        other_traffic(victim, 1'b1);
+      join_none
+      wait_cycles(1500);
+      traffic_stop = 1'b1;
+      wait_cycles(2);
+      drain_and_check();
+    endtask
+
     // FLIT LOST INSIDE THE LINK
-    // One port's link loses a flit in each direction after the sender took its credit: a middle
-    // flit of a packet from the upstream, which the upstream then holds, and the tail of a
-    // packet to the sink. The link goes down and comes back. Both ends must start the new
-    // session with every credit, so full load follows with nothing held back, every credit is
-    // home on every VC after the drain, and one VC carries back-to-back packets through the
-    // port as fast as before the outage.
+    // One port's link loses a flit in each direction after the sender took its credit. Toward
+    // the port it is a middle flit, whose upstream then holds the rest of the packet, or a tail
+    // in one of the last cycles of the session. From the port it is a header, a payload flit
+    // or a tail, the tail also in one of the last cycles of the session. The link goes down and
+    // comes back, and both ends must start the new session with every credit, so full load
+    // follows with nothing held back and every credit is home on every VC after each drain.
+    // At the end one VC carries back-to-back packets through the port as fast as before.
+    typedef enum int {
+      LossMiddle,  // toward the port, the upstream holding the flit after it
+      LossHeader,
+      LossPayload,
+      LossTail,
+      LossTailAtDown  // in one of the last four cycles of the session
+    } loss_e;
+
     localparam int unsigned LineRatePackets = 24;
 
     task line_rate(int unsigned port, int unsigned out_port, int unsigned source, int unsigned vc,
@@ -219,6 +508,50 @@
       tx_span = int'(tx_last - tx_first) + 1;
     endtask
 
+    // Waits for the next flit lost toward (rx) or from (tx) the port.
+    task wait_loss(int unsigned port, bit tx_side, int unsigned hits, string what);
+      int unsigned waited;
+      waited = 0;
+      while ((tx_side ? lose_tx_hits[port] : lose_rx_hits[port]) == hits && waited < 5000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (tx_side) lose_tx_armed[port] = 1'b0;
+      else lose_rx_armed[port] = 1'b0;
+      if ((tx_side ? lose_tx_hits[port] : lose_rx_hits[port]) != hits + 1)
+        dv_error($sformatf("%s: %0d flits lost %s port %0d, expected one", what,
+                           (tx_side ? lose_tx_hits[port] : lose_rx_hits[port]) - hits,
+                           tx_side ? "from" : "toward", port));
+    endtask
+
+    // link_up_i falls gap cycles after the cycle that follows the last lost flit, and the link
+    // layer drops its own link a cycle later.
+    task cut_link_after(int unsigned port, int unsigned gap);
+      while (cycle < lose_cycle[port] + 1 + gap) @(negedge clk);
+      link_cut[port] = 1'b1;
+      rx_agents[port].want_up = 1'b0;
+      @(negedge clk);
+      link_cut[port] = 1'b0;
+    endtask
+
+    // Every port idle, every credit home at both ends of every link, every counter as modeled
+    task check_idle(string what);
+      lost_counted = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (!rx_agents[p].credits_home())
+          dv_error($sformatf("%s: rx %0d still owed credits %p", what, p, rx_agents[p].outstanding));
+        if (!tx_agents[p].credits_home())
+          dv_error($sformatf("%s: tx %0d sink still holds credits %p", what, p, tx_agents[p].held));
+        apb_read_expect(port_addr(p, OffBufStatus), 32'h01FF_01FF, 32'h0100_0000,
+                        $sformatf("%s: port %0d BUF_STATUS", what, p));
+        apb_read_expect(port_addr(p, OffTxCreditStatus), 32'h0001_01FF, 32'h0,
+                        $sformatf("%s: port %0d TX_CREDIT_STATUS", what, p));
+        check_counters(p, 1'b0);
+      end
+      if (lost_counted != sb.lost_total)
+        dv_error($sformatf("%s: %0d packets drained, %0d expected", what, lost_counted, sb.lost_total));
+    endtask
+
     task test_link_loss();
       int unsigned port;
       int unsigned source;
@@ -229,6 +562,8 @@
       int unsigned rx_after;
       int unsigned tx_after;
       int unsigned flits;
+      loss_e in_cases[6];
+      loss_e out_cases[6];
       build_env(1'b0);
       reset_router();
       configure_router();
@@ -241,13 +576,21 @@
       flits = LineRatePackets * MaxPktFlits;
       line_rate(port, out_port, source, vc, rx_before, tx_before);
 
-      for (int round = 0; round < 3; round++) begin
+      // Each loss in each direction at least once, at most one of them at the link-down
+      in_cases = '{LossMiddle, LossMiddle, LossMiddle, LossTailAtDown, LossTailAtDown, LossMiddle};
+      out_cases = '{LossHeader, LossPayload, LossTailAtDown, LossHeader, LossTail, LossPayload};
+      if (rng.chance(50)) out_cases[3] = LossPayload;
+      out_cases[5] = rng.chance(50) ? LossHeader : (rng.chance(50) ? LossPayload : LossTailAtDown);
+
+      for (int round = 0; round < 6; round++) begin
         okr_packet from_port;
         okr_packet to_port;
-        int unsigned lost_index;
-        int unsigned rx_hits;
-        int unsigned tx_hits;
+        int unsigned in_index;
+        int unsigned out_index;
+        int unsigned gap;
         int unsigned waited;
+        string what;
+        what = $sformatf("link_loss round %0d", round);
 
         // Other ports only, so that nothing else crosses the port's link
         traffic_stop = 1'b0;
@@ -255,35 +598,54 @@
           other_traffic(port, 1'b0);
         join_none
 
-        // One flit lost each way. The upstream holds the flit after the lost one, so the packet
-        // is still open at the link-down.
         from_port = uniform_packet(port, other_port(port), MaxPktFlits, 1'b0);
         to_port = uniform_packet(other_port(port), port, MaxPktFlits, 1'b0);
-        lost_index = rng.range(1, MaxPktFlits - 2);
-        rx_agents[port].hold_position[from_port.in_vc] = lost_index + 1;
-        rx_agents[port].hold_cycles[from_port.in_vc] = 1_000_000;
-        lose_rx_data[port] = from_port.payload(lost_index);
-        lose_tx_data[port] = to_port.payload(MaxPktFlits - 1);
-        rx_hits = lose_rx_hits[port];
-        tx_hits = lose_tx_hits[port];
-        lose_rx_armed[port] = 1'b1;
-        lose_tx_armed[port] = 1'b1;
-        send(from_port);
-        send(to_port);
-        waited = 0;
-        while ((lose_rx_hits[port] == rx_hits || lose_tx_hits[port] == tx_hits) && waited < 5000) begin
-          @(posedge clk);
-          waited++;
-        end
-        lose_rx_armed[port] = 1'b0;
-        lose_tx_armed[port] = 1'b0;
-        if (lose_rx_hits[port] != rx_hits + 1 || lose_tx_hits[port] != tx_hits + 1)
-          dv_error($sformatf("round %0d: %0d flits lost toward port %0d and %0d from it, expected one each",
-                             round, lose_rx_hits[port] - rx_hits, port, lose_tx_hits[port] - tx_hits));
+        in_index = in_cases[round] == LossMiddle ? rng.range(1, MaxPktFlits - 2) : MaxPktFlits - 1;
+        case (out_cases[round])
+          LossHeader: out_index = 0;
+          LossPayload: out_index = rng.range(1, MaxPktFlits - 2);
+          default: out_index = MaxPktFlits - 1;
+        endcase
+        gap = rng.below(4);
 
-        // Link-down within the open-packet timeout, then back after 5 to 100 cycles
-        wait_cycles(rng.range(2, 60));
-        rx_agents[port].want_up = 1'b0;
+        // A middle flit toward the port. The upstream holds the flit after it, so the packet is
+        // still open at the link-down.
+        if (in_cases[round] == LossMiddle) begin
+          rx_agents[port].hold_position[from_port.in_vc] = in_index + 1;
+          rx_agents[port].hold_cycles[from_port.in_vc] = 1_000_000;
+          lose_rx_data[port] = from_port.payload(in_index);
+          lose_rx_armed[port] = 1'b1;
+          send(from_port);
+          wait_loss(port, 1'b0, lose_rx_hits[port], what);
+        end
+
+        // A flit from the port with the link up until its packet has left
+        if (out_cases[round] != LossTailAtDown) begin
+          lose_tx_data[port] = to_port.payload(out_index);
+          lose_tx_armed[port] = 1'b1;
+          send(to_port);
+          wait_loss(port, 1'b1, lose_tx_hits[port], what);
+          wait_delivered(to_port, 3000, $sformatf("%s: packet that lost flit %0d", what, out_index));
+        end
+
+        // The tail lost last goes just before the link-down. Otherwise the link goes down
+        // within the open-packet timeout.
+        if (in_cases[round] == LossTailAtDown) begin
+          lose_rx_data[port] = from_port.payload(in_index);
+          lose_rx_armed[port] = 1'b1;
+          send(from_port);
+          wait_loss(port, 1'b0, lose_rx_hits[port], what);
+          cut_link_after(port, gap);
+        end else if (out_cases[round] == LossTailAtDown) begin
+          lose_tx_data[port] = to_port.payload(out_index);
+          lose_tx_armed[port] = 1'b1;
+          send(to_port);
+          wait_loss(port, 1'b1, lose_tx_hits[port], what);
+          cut_link_after(port, gap);
+        end else begin
+          wait_cycles(rng.range(2, 60));
+          rx_agents[port].want_up = 1'b0;
+        end
         waited = 0;
         while (link_up[port] && waited < 100) begin
           @(posedge clk);
@@ -291,30 +653,25 @@
         end
         wait_cycles(4);
         rx_agents[port].hold_position[from_port.in_vc] = 0;
+        $display("tb_router: cycle %0d link down at port %0d, flit %0d lost toward it (%s) and flit %0d from it (%s)",
+                 cycle, port, in_index, in_cases[round].name(), out_index, out_cases[round].name());
 
-        // The router saw one flit fewer of the packet cut at its rx. It sent the whole packet
-        // whose tail the link lost, so that one counts in TX_PKTS and TX_FLITS and not as cut.
-        sb.expect_counts.rx_flits[port]--;
-        if (!to_port.cut) begin
-          dv_error($sformatf("round %0d: the packet that lost its tail was not open at the sink: %s",
-                             round, to_port.describe()));
-        end else begin
-          sb.expect_counts.cause[port][CauseTxLinkDown]--;
-          sb.tx_cut_count[port]--;
-          sb.expect_counts.tx_pkts_min[port]++;
-          sb.expect_counts.tx_pkts_max[port]++;
-          sb.expect_counts.tx_flits_min[port] += MaxPktFlits;
-          sb.expect_counts.tx_flits_max[port] += MaxPktFlits;
-          sb.obs_tx_pkts[port]++;
-          sb.obs_tx_flits[port]++;
-        end
+        // The model's fate of both packets: the one cut at the rx counts once as link down at
+        // the port, the one that left whole counts in TX_PKTS and is never delivered
+        if (from_port.pred.fate != FateDrop || from_port.pred.cause != CauseLinkDown ||
+            from_port.nflits != in_index)
+          dv_error($sformatf("%s: packet that lost flit %0d toward the port not cut with %0d flits: %s",
+                             what, in_index, in_index, from_port.describe()));
+        if (!to_port.tx_lost || !to_port.done || to_port.cut)
+          dv_error($sformatf("%s: packet that lost flit %0d from the port not settled as lost in the link: %s",
+                             what, out_index, to_port.describe()));
+
+        // Back up, then full load on every port, through the port as well
         wait_cycles(rng.range(5, 100));
         rx_agents[port].want_up = 1'b1;
         wait_link(port, 100);
         traffic_stop = 1'b1;
         wait_cycles(2);
-
-        // Full load on every port, through the port as well
         traffic_stop = 1'b0;
         fork
           full_load_traffic();
@@ -322,14 +679,19 @@
         wait_cycles(1000);
         traffic_stop = 1'b1;
         wait_cycles(2);
-        wait_all_sent(50000, $sformatf("link_loss round %0d", round));
+        wait_all_sent(50000, what);
+        wait_quiet();
+        check_idle(what);
       end
 
       // Back-to-back packets through the port, in and out, as before the outages
       line_rate(port, out_port, source, vc, rx_after, tx_after);
       metrics.push_back($sformatf(
-          "METRIC %s link_loss port=%0d vc=%0d flits=%0d rx_span_before=%0d rx_span_after=%0d tx_span_before=%0d tx_span_after=%0d",
-          cfg.name(), port, vc, flits, rx_before, rx_after, tx_before, tx_after));
+          "METRIC %s link_loss port=%0d vc=%0d flits=%0d rx_span_before=%0d rx_span_after=%0d tx_span_before=%0d tx_span_after=%0d lost_in_link_from_port=%0d",
+          cfg.name(), port, vc, flits, rx_before, rx_after, tx_before, tx_after, sb.link_lost[port]));
+      if (sb.link_lost[port] != 6)
+        dv_error($sformatf("port %0d: %0d packets lost a flit in the link after leaving it, expected 6",
+                           port, sb.link_lost[port]));
       if (rx_before != flits || rx_after != flits)
         dv_error($sformatf("port %0d: %0d back-to-back flits took %0d cycles at rx_flit_i before the outages and %0d after",
                            port, flits, rx_before, rx_after));

@@ -173,10 +173,14 @@ below gives its reason, and the sign-off notes give the runs behind it.
 - The lowest safe `WDOG_TIMEOUT` against this router as a neighbor (150
   cycles) rests on an upstream that sends each flit of a VC within 8 cycles
   of the one before, and is not a proven bound (sign-off notes, Test runs).
-- `port_reset_discard` sees that `ready_o` waits for a tx discard's tail
-  only indirectly (no tx port reset count after `ready_o` rises), because
-  the pins never show when a tail is discarded. `link_loss` loses an
-  outbound flit only at a tail, never in the middle of a packet.
+- `port_reset_tail` sees a port-reset discard's tail through
+  `TX_CREDIT_STATUS` bit 16, read back to back over APB (about 8 cycles a
+  read), so a `ready_o` that rose only a cycle or two before the last tail
+  could fall between two reads. Its clear moves by 3 (dragonfly) or 4 (Clos)
+  cycles a round to shift the reads against the tail.
+- `link_loss` never takes the link down between a flit lost from the port
+  and that packet's tail, so a packet that loses a flit in the link and is
+  then cut at the pins is not covered.
 - In the dragonfly build a packet whose input VC's class bit differs from
   its header's `mclass` leaves on a VC of its `mclass`, and the mismatch is
   neither discarded nor counted, so a bad neighbor can move packets between

@@ -537,6 +537,95 @@ reached the port register block in the cycle before its own and counts the
 one of its own cycle after it. Its cover point asks for increments in both
 cycles.
 
+Timing rules
+------------
+
+These router tests check the rules of the interface notes that name an exact
+cycle or an exact edge. They run at radix 4 in both builds. A trace records
+the pins of every port at each clock edge, with the setup and ``pready_o``
+cycles of the last APB access, so that each rule is checked in the cycles it
+names. A testbench hook holds ``link_up_i`` high, another places a return at
+``tx_credit_i`` in the first cycle of a session without the sink model
+counting it, and the sink model can make one return of one credit in a chosen
+cycle. Where the stimulus itself misses its cycle (a gap, a return or a
+link-down that did not land where the test wanted it), the test fails as a
+testbench fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``session_edges``
+     - At the first session of every port, ``rx_credit_o.valid`` is low up to
+       cycle u + 5 and carries the first owed credits (VC 0, 1 to 9 credits)
+       in cycle u + 6, where u is the first cycle with ``link_up_i`` high.
+       Then one port goes down twice under traffic while credits flow, the
+       second time with packets for a stopped output in its buffer. In each,
+       ``ready_o`` is high in the first two cycles with ``link_up_i`` low, low
+       in the third, and high from the fourth through the next session start,
+       and ``rx_credit_o.valid`` is low from the third cycle with
+       ``link_up_i`` low up to u + 5 and carries the first owed credits in
+       u + 6. Last, port reset is set and cleared while ``link_up_i`` is held
+       high. ``ready_o`` is low from the cycle before the set's ``pready_o``
+       to the last cycle of port reset, ``rx_credit_o.valid`` is low from
+       that cycle on and while ``link_up_i`` stays high after ``ready_o`` is
+       back, and ``link_up_i`` then goes low for 1 to 4 cycles. The session
+       that follows pays its first owed credits in u + 6 and ``ready_o``
+       stays high
+   * - ``session_restart``
+     - The port reset of ``session_edges`` with ``STATUS`` read while
+       ``link_up_i`` is held high after ``ready_o`` is back. It must show
+       ready and no rx or tx session, and after ``link_up_i`` has been low it
+       must show both sessions. Marked ``xfail``, because ``STATUS`` shows a
+       tx session while ``link_up_i`` is still held
+   * - ``first_cycle_credit``
+     - Four link-ups of one port, each with a return in the session's first
+       cycle (VC 0 with 15, another VC with 15, a random VC and count, and a
+       count within the reserve), while the sink model pays its advertisement
+       from the second cycle on. After the advertisement ``COUNT_CAUSE[14]``
+       and ``TX_CREDIT_STATUS`` are zero, and the stopped sink then takes
+       exactly 193 flits of one VC (the return's VC where that VC can carry
+       the output's traffic). Traffic through the port follows
+   * - ``open_timeout_edge``
+     - Sixteen packets of 2 to 9 flits on one input, each with one flit held
+       back so that it follows the flit before it on its VC after exactly
+       ``OPEN_TIMEOUT`` cycles or one cycle more, at the reset value (256),
+       at 4 to 40 and at 41 to 300. At the limit the packet is delivered. One
+       cycle later it is cut, counted once in ``COUNT_CAUSE[4]``, its late
+       flits count no framing fault, and the next packet on the VC is
+       delivered. The gap is measured at the pins
+   * - ``drain_end``
+     - The sink of one output stops between two flits of a 9-flit stream on
+       VC 0, with ``WDOG_TIMEOUT`` at 500 to 700. The VC must be in drain
+       from ``WDOG_TIMEOUT`` + 2 cycles after the last return, out of drain
+       two cycles after a single return in a chosen cycle, in drain again
+       ``WDOG_TIMEOUT`` + 2 cycles after that return, still in drain while
+       the link is down and out of drain two cycles after the first cycle of
+       the next session, and it must not drain again before the sink resumes.
+       Packets arrive during the drains. ``COUNT_CAUSE[15]`` equals the
+       packets that had not started, read after each entry, and the output
+       then delivers again
+   * - ``table_strobes``
+     - Group, switch and terminal entries written with ``pstrb_i`` that
+       leaves out at least one byte lane in which the entry changes, and with
+       ``pstrb_i`` of zero, read back whole from the shadow bank. The terminal
+       entries move every terminal to another port and make one invalid. After
+       the commit every input sends to every terminal, and each packet must
+       reach the new port or count as an unknown destination
+
+The interface notes do not say in which cycle a register read samples. So
+``drain_end`` polls ``STATUS`` and checks only reads whose access, from setup
+to ``pready_o``, ends before the stated cycle or starts after it. A read that
+spans the stated cycle is not checked, and the test fails unless a checked
+read lies within 32 cycles on each side. A read takes about 7 cycles at radix
+4, so these checks find a drain that starts or ends more than about one read
+away from its stated cycle, and not a shift of a cycle or two. The
+``STATUS`` reads of ``session_restart`` are made while nothing at the port
+changes.
+``drain_end`` also takes the list of events that end a drain as complete, so
+it expects the drain to hold while the link is down.
+
 Acceptance runs
 ---------------
 

@@ -421,6 +421,10 @@ package okr_bfm_pkg;
     int unsigned     read_vc;
     int unsigned     read_left;
 
+    // One return of a single held credit in a chosen cycle, whatever the policy
+    longint unsigned single_at;  // 0 for none
+    int unsigned     single_vc;
+
     function new(int unsigned port_index, okr_scoreboard scoreboard, bit [63:0] seed);
       port = port_index;
       sb   = scoreboard;
@@ -463,6 +467,8 @@ package okr_bfm_pkg;
       kept_delivered = 0;
       release_after_header = 0;
       release_after_tail = 0;
+      single_at = 0;
+      single_vc = 0;
       reset_session(1'b0, 0);
     endfunction
 
@@ -731,6 +737,23 @@ package okr_bfm_pkg;
         cut_pending = 1'b0;
       end
       if (!link_up) return;
+
+      // Single return, made in cycle single_at
+      if (single_at != 0 && cycle + 1 == single_at) begin
+        single_at = 0;
+        vc = single_vc;
+        if (due[vc].size() == 0) begin
+          dv_error($sformatf("tx %0d vc %0d: single return asked with no credit held", port, vc));
+        end else begin
+          void'(due[vc].pop_front());
+          held[vc]--;
+          credit.valid = 1'b1;
+          credit.vc = 3'(vc);
+          credit.count = 4'd1;
+          note_return(vc, cycle);
+          return;
+        end
+      end
 
       // An excess return gives back every credit held on the VC and excess_count more. It waits
       // for the advertisement on that VC, so that the count fits.

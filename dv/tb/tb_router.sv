@@ -130,6 +130,10 @@ module tb_router #(
 
   // LINK MODELS
   logic [NumPorts-1:0] link_cut;  // link_up_i held low a cycle before the link layer drops it
+  logic [NumPorts-1:0] link_hold = '0;  // link_up_i held high whatever the link layer does
+  logic [NumPorts-1:0] link_up_q;
+  bit   [NumPorts-1:0] start_credit_armed = '0;
+  link_credit_t        start_credit      [NumPorts];
 
   // A flit lost inside the link after its sender took the credit. The flit whose data matches
   // never reaches the far end.
@@ -183,8 +187,55 @@ module tb_router #(
     assign tx_lost[p] = lose_tx_armed[p] && tx_flit[p].valid && tx_flit[p].data == lose_tx_data[p];
     assign rx_flit[p] = rx_lost[p] ? '0 : port_rx_flit;
     assign port_tx_seen = tx_lost[p] ? '0 : tx_flit[p];
-    assign tx_credit[p] = port_tx_credit;
-    assign link_up[p] = port_link_up && !link_cut[p];
+    assign tx_credit[p] = (start_credit_armed[p] && link_up[p] && !link_up_q[p]) ?
+        start_credit[p] : port_tx_credit;
+    assign link_up[p] = (port_link_up || link_hold[p]) && !link_cut[p];
+  end
+
+  // SESSION-START CREDIT
+  // An armed return replaces the sink's output in the first cycle of each session, where the
+  // sink, which has not yet seen the link, sends nothing. The sink does not count it.
+  always @(posedge clk) link_up_q <= link_up;
+
+  // PIN TRACE
+  // Sampled at the clock edge, so each record holds the values of the cycle that ends there.
+  // Tests change their drives at the falling edge, and those are recorded in their own cycle.
+  typedef struct packed {
+    longint unsigned cycle;
+    logic            link_up;
+    logic            ready;
+    link_credit_t    rx_credit;
+    link_credit_t    tx_credit;
+    logic            rx_valid;
+    logic            rx_first;
+    logic [VcW-1:0]  rx_vc;
+    logic [63:0]     rx_data;
+    logic            tx_valid;
+    logic [VcW-1:0]  tx_vc;
+  } pin_sample_t;
+
+  bit          trace_on = 1'b0;
+  pin_sample_t pin_trace[NumPorts][$];
+
+  always @(posedge clk) begin
+    if (trace_on) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        pin_trace[p].push_back({cycle, link_up[p], ready[p], rx_credit[p], tx_credit[p],
+                                rx_flit[p].valid, rx_flit[p].first, rx_flit[p].vc,
+                                rx_flit[p].data[63:0], tx_flit[p].valid, tx_flit[p].vc});
+      end
+    end
+  end
+
+  // APB ACCESS CYCLES
+  // Setup cycle and pready cycle of the last access, taken at the falling edge so that a test
+  // finds them as soon as its access returns.
+  longint unsigned apb_setup_at;
+  longint unsigned apb_done_at;
+
+  always @(negedge clk) begin
+    if (psel && !penable) apb_setup_at <= cycle;
+    if (psel && penable && pready) apb_done_at <= cycle;
   end
 
   // APB MASTER
@@ -6079,6 +6130,8 @@ module tb_router #(
     endtask
 `endif
 
+`include "tb_router_rule_tests.svh"
+
   endclass
 
   // MAIN
@@ -6158,6 +6211,12 @@ module tb_router #(
       "irq_race": tests.test_irq_race();
       "log_lost_race": tests.test_log_lost_race();
       "fault_order": tests.test_fault_order();
+      "session_edges": tests.test_session_edges();
+      "session_restart": tests.test_session_restart();
+      "first_cycle_credit": tests.test_first_cycle_credit();
+      "open_timeout_edge": tests.test_open_timeout_edge();
+      "drain_end": tests.test_drain_end();
+      "table_strobes": tests.test_table_strobes();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

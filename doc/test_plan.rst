@@ -549,7 +549,10 @@ names. A testbench hook holds ``link_up_i`` high, another places a return at
 counting it, and the sink model can make one return of one credit in a chosen
 cycle. Where the stimulus itself misses its cycle (a gap, a return or a
 link-down that did not land where the test wanted it), the test fails as a
-testbench fault.
+testbench fault. In the port reset of ``session_edges`` and
+``session_restart`` the hook holds ``link_up_i`` high after ``ready_o``
+falls, which a link layer must not do, so that the rule that a new session
+needs ``link_up_i`` low for a cycle can be seen.
 
 .. list-table::
    :header-rows: 1

@@ -625,9 +625,8 @@ read lies within 32 cycles on each side. A read takes about 7 cycles at radix
 4, so these checks find a drain that starts or ends more than about one read
 away from its stated cycle, and not a shift of a cycle or two. The
 ``STATUS`` reads of ``session_restart`` are made while nothing at the port
-changes.
-``drain_end`` also takes the list of events that end a drain as complete, so
-it expects the drain to hold while the link is down.
+changes. ``drain_end`` also takes the list of events that end a drain as
+complete, so it expects the drain to hold while the link is down.
 
 Acceptance runs
 ---------------

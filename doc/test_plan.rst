@@ -597,7 +597,9 @@ needs ``link_up_i`` low for a cycle can be seen.
        at 4 to 40 and at 41 to 300. At the limit the packet is delivered. One
        cycle later it is cut, counted once in ``COUNT_CAUSE[4]``, its late
        flits count no framing fault, and the next packet on the VC is
-       delivered. The gap is measured at the pins
+       delivered. In about half the cases with a limit of 16 or more, a
+       packet of 1 to 4 flits on another VC arrives inside the gap. The gap
+       is measured at the pins
    * - ``drain_end``
      - The sink of one output stops between two flits of a 9-flit stream on
        VC 0, with ``WDOG_TIMEOUT`` at 500 to 700. The VC must be in drain

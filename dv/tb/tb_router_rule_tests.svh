@@ -471,6 +471,8 @@
           int unsigned seen;
           okr_packet pkt;
           okr_packet next;
+          int side_vc;
+          int unsigned side_flits;
           cut = (side == 0) == cut_first;
           vc = legal[rng.below(legal.size())];
           len = rng.range(2, MaxPktFlits);
@@ -482,7 +484,21 @@
           rx_agents[port].hold_cycles[vc] = position - 1 + gap;
           trace_start();
           send(pkt);
+
+          // In some cases a short packet on another VC arrives inside the gap, which must not
+          // restart the timeout of the held VC
+          side_vc = -1;
+          if (limit >= 16 && legal.size() > 1 && rng.chance(50)) begin
+            for (int n = 0; n < 2000 && !(rx_agents[port].active[vc] == pkt &&
+                                           rx_agents[port].position[vc] == position); n++) begin
+              @(posedge clk);
+            end
+            do side_vc = legal[rng.below(legal.size())]; while (side_vc == int'(vc));
+            rx_agents[port].max_active = 2;
+            send(vc_packet(port, side_vc, other_port(port), rng.range(1, 4)));
+          end
           wait_sent(pkt, 1000 + gap, "packet with a held flit");
+          rx_agents[port].max_active = 1;
           if (!cut) wait_delivered(pkt, 2000, "packet whose flit came at the timeout");
           next = vc_packet(port, vc, other_port(port), random_length());
           send(next);
@@ -505,6 +521,14 @@
           if (seen != len || at[position] - at[position-1] != gap)
             dv_error($sformatf("testbench: %0d of %0d flits seen, flit %0d came %0d cycles after flit %0d, wanted %0d",
                                seen, len, position, at[position] - at[position-1], position - 1, gap));
+          side_flits = 0;
+          for (int i = 0; i < pin_trace[port].size(); i++) begin
+            if (pin_trace[port][i].rx_valid && int'(pin_trace[port][i].rx_vc) == side_vc &&
+                pin_trace[port][i].cycle > at[position-1] && pin_trace[port][i].cycle < at[position])
+              side_flits++;
+          end
+          if (side_vc >= 0 && side_flits == 0)
+            dv_error($sformatf("testbench: no flit of vc %0d inside the gap", side_vc));
 
           apb_read_expect(port_addr(port, OffCountCause + 4 * CauseTruncation), 32'hFFFF_FFFF,
                           sb.expect_counts.cause[port][CauseTruncation], $sformatf(
@@ -512,9 +536,9 @@
           apb_read_expect(port_addr(port, OffCountCause + 4 * CauseFraming), 32'hFFFF_FFFF,
                           sb.expect_counts.cause[port][CauseFraming], $sformatf(
                           "port %0d COUNT_CAUSE[7] after a gap of %0d at OPEN_TIMEOUT %0d", port, gap, limit));
-          metrics.push_back($sformatf("METRIC %s open_timeout_edge port=%0d vc=%0d limit=%0d gap=%0d flit=%0d of %0d outcome=%s",
+          metrics.push_back($sformatf("METRIC %s open_timeout_edge port=%0d vc=%0d limit=%0d gap=%0d flit=%0d of %0d outcome=%s other_vc_flits_in_gap=%0d",
                                       cfg.name(), port, vc, limit, gap, position, len,
-                                      cut ? "cut" : "continued"));
+                                      cut ? "cut" : "continued", side_flits));
         end
       end
       wait_quiet();
@@ -657,7 +681,7 @@
         dv_error($sformatf("testbench: last return at output %0d in cycle %0d, the sink stopped in cycle %0d",
                            stuck, last_return, stop_at));
       entry = last_return + timeout + 2;
-      wait_until(entry - 40);
+      wait_until(entry - 40 + rng.below(8));
       if (sink_held(stuck) + int'(MaxPktFlits) <= int'(VcReserve + SharedSlots))
         dv_error($sformatf("testbench: output %0d took only %0d downstream credits before its timeout",
                            stuck, sink_held(stuck)));
@@ -683,7 +707,7 @@
       check_drain_reads(stuck, return_at + 2, 8'h01, 8'h00, "end on a return");
       clear_polls();
       entry = return_at + timeout + 2;
-      wait_until(entry - 40);
+      wait_until(entry - 40 + rng.below(8));
       poll_drain_bits(stuck, entry + 24);
       if (tx_returns(stuck, return_at + 1, entry + 24) != 0)
         dv_error($sformatf("testbench: output %0d got a return after cycle %0d", stuck, return_at));

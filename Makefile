@@ -142,8 +142,9 @@ pnr:
 # test with traffic on that netlist in Verilator, and gls_reset starts it from unknown
 # values in Icarus and checks that every control output is known after reset.
 # gls_test verilates each unit of the netlist as its own library, because Verilator took 1 GB
-# for the 25,000 cells of one input buffer and the netlist has 500,000. It simulates the flops
-# from dv/gls/okr_gls_flops.v, which it first compares with the PDK's models in Icarus.
+# for the 25,000 cells of one input buffer and the netlist has 500,000. The units are built in
+# parallel, by JOBS or by the jobserver of make -j. It simulates the flops from
+# dv/gls/okr_gls_flops.v, which it first compares with the PDK's models in Icarus.
 GLS_WORK    ?= $(CURDIR)/build/gls
 GLS_BUILD   ?= dragonfly
 GLS_TEST    ?= random
@@ -155,7 +156,6 @@ GLS_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) 
 GLS_MODELS   = $(shell cat rtl/common/asap7_models/asap7_models.f)
 GLS_SEQ      = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*SEQ_RVT*.v)
 GLS_BLOCKS   = okr_ingress okr_inbuf okr_route okr_switch okr_output okr_port_csr
-GLS_JOBS    ?= 2
 GLS_FLAGS    = -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 
 gls: gls_test gls_reset
@@ -178,8 +178,8 @@ gls_test: $(GLS_NETLIST)
 	done
 	grep '^FLOPS' $(GLS_WORK)/flops_model.log
 	cmp $(GLS_WORK)/flops_pdk.log $(GLS_WORK)/flops_model.log
-	python3 dv/gls/verilate_netlist.py --netlist $(GLS_NETLIST) --out $(GLS_WORK)/test_$(GLS_BUILD) \
-	  --jobs $(GLS_JOBS) $(addprefix --block ,$(GLS_BLOCKS)) $(addprefix --flag=,$(GLS_FLAGS)) \
+	+python3 dv/gls/verilate_netlist.py --netlist $(GLS_NETLIST) --out $(GLS_WORK)/test_$(GLS_BUILD) \
+	  --jobs $(JOBS) $(addprefix --block ,$(GLS_BLOCKS)) $(addprefix --flag=,$(GLS_FLAGS)) \
 	  $(addprefix --source ,$(GLS_MODELS) $(filter-out $(GLS_SEQ),$(GLS_CELLS)) dv/gls/okr_gls_flops.v) -- \
 	  --main --exe --timing --assert -o tb --top-module tb_router -GBuild=$(GLS_VARIANT) -GNumRows=2 -GNumCols=2 \
 	  +incdir+rtl/common rtl/pkg/okr_pkg.sv -f dv/dv.f dv/gls/okr_router_gls.sv \

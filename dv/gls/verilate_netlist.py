@@ -2,16 +2,19 @@
 """Verilate a hierarchical Yosys netlist unit by unit and build the testbench around it."""
 
 import argparse
+import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 MODULE = re.compile(r"^module (\\\S+ |\w+)\s*\(", re.M)
 ESCAPED = re.compile(r"\\(\S+) ")
-LIB_MAKE = ["OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1", "VK_GLOBAL_OBJS="]
+# A unit's own C++ is compiled without optimization, in a third of the time that -O1 takes and at
+# some cost in simulation speed only. The run-time library is left to the top, which links it once.
+LIB_MAKE = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "VK_GLOBAL_OBJS="]
 
 
 def plain_name(escaped):
@@ -48,24 +51,37 @@ def split(netlist, out_dir):
     return bases
 
 
-def run(cmd, log, **kwargs):
-    with open(log, "a") as handle:
-        handle.write(" ".join(str(part) for part in cmd) + "\n")
-        handle.flush()
-        return subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, **kwargs).returncode == 0
+def shell(cmd, log, append=False):
+    """One recipe line of the generated makefile, with its output sent to a log."""
+    line = " ".join(part if part == "$(MAKE)" else shlex.quote(str(part)).replace("$", "$$")
+                    for part in cmd)
+    return f"\t{line} {'>>' if append else '>'} {shlex.quote(str(log))} 2>&1\n"
 
 
-def build_block(name, netlist_dir, lib_root, sources, flags):
-    """Verilate one unit on its own as a library and return its wrapper and archive."""
-    lib_dir = lib_root / name
-    lib_dir.mkdir(parents=True)
-    log = lib_dir / "build.log"
-    verilate = (["verilator", "--cc", "--lib-create", name, "--Mdir", lib_dir, "--top-module", name,
-                 "-y", netlist_dir, netlist_dir / f"{name}.v"] + flags + sources)
-    make = ["make", "-C", lib_dir, "-f", f"V{name}.mk"] + LIB_MAKE + [f"lib{name}.a"]
-    if not (run(verilate, log) and run(make, log)):
-        return None
-    return [lib_dir / f"{name}.sv", lib_dir / f"lib{name}.a"]
+def write_makefile(path, blocks, netlist_dir, lib_root, sources, flags, top_dir, top_args):
+    """Write one rule for each unit library and one for the top, which links them."""
+    rules = []
+    libraries = []
+    for name in blocks:
+        lib_dir = lib_root / name
+        archive = lib_dir / f"lib{name}.a"
+        log = lib_root / f"{name}.log"
+        verilate = (["verilator", "--cc", "--lib-create", name, "--Mdir", lib_dir, "--top-module", name,
+                     "-y", netlist_dir, netlist_dir / f"{name}.v"] + flags + sources)
+        compile_ = ["$(MAKE)", "-C", lib_dir, "-f", f"V{name}.mk"] + LIB_MAKE + [archive.name]
+        rules.append(f"{archive}:\n" + shell(verilate, log) + shell(compile_, log, append=True))
+        libraries += [lib_dir / f"{name}.sv", archive]
+
+    top = top_args[top_args.index("--top-module") + 1]
+    binary = top_dir / top_args[top_args.index("-o") + 1]
+    log = top_dir.parent / "top.log"
+    verilate = (["verilator"] + top_args + flags + ["--Mdir", top_dir, "-y", netlist_dir]
+                + libraries + sources)
+    compile_ = ["$(MAKE)", "-C", top_dir, "-f", f"V{top}.mk"]
+    rules.append(f"{binary}: {' '.join(str(path) for path in libraries[1::2])}\n"
+                 + shell(verilate, log) + shell(compile_, log, append=True))
+    path.write_text("\n".join(rules))
+    return binary
 
 
 def main():
@@ -78,10 +94,12 @@ def main():
                         help="cell and macro models, read by every library and by the top")
     parser.add_argument("--flag", action="append", default=[], metavar="FLAG",
                         help="Verilator option for every library and the top")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=2,
+                        help="parallel jobs when not run under a make with its own jobserver")
     parser.add_argument("top", nargs=argparse.REMAINDER, help="-- then the top's Verilator arguments")
     args = parser.parse_args()
     top_args = args.top[1:] if args.top[:1] == ["--"] else args.top
+    args.out = args.out.resolve()  # the sub-makes run from their own folders
 
     # SPLIT
     if args.out.exists():
@@ -94,25 +112,25 @@ def main():
             sys.exit(f"verilate_netlist: the netlist has no instance of {module}")
     print(f"verilate_netlist: {len(bases)} modules, {len(blocks)} libraries")
 
-    # LIBRARIES
-    # Units are verilated apart so that each job holds one unit, at about 40 kB per cell.
-    with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(
-            lambda name: build_block(name, netlist_dir, args.out / "lib", args.source, args.flag),
-            blocks))
-    failed = [name for name, result in zip(blocks, results) if result is None]
-    if failed:
+    # BUILD
+    # Units are verilated apart so that each job holds one unit, at about 40 kB per cell. The
+    # libraries and their C++ are built by one make, which takes its jobs from the caller's
+    # jobserver when there is one.
+    lib_root = args.out / "lib"
+    lib_root.mkdir()
+    makefile = args.out / "build.mk"
+    binary = write_makefile(makefile, blocks, netlist_dir, lib_root, args.source, args.flag,
+                            args.out / "top", top_args)
+    jobserver = "--jobserver" in os.environ.get("MAKEFLAGS", "")
+    make = ["make", "-k", "-f", makefile, binary] + ([] if jobserver else ["-j", str(args.jobs)])
+    if subprocess.run(make).returncode != 0:
+        failed = [name for name in blocks if not (lib_root / name / f"lib{name}.a").exists()]
         for name in failed:
-            print(f"verilate_netlist: library {name} failed, see {args.out / 'lib' / name / 'build.log'}")
+            print(f"verilate_netlist: library {name} failed, see {lib_root / name}.log")
+        if not failed:
+            print(f"verilate_netlist: the top failed, see {args.out / 'top.log'}")
         sys.exit(1)
-
-    # TOP
-    libraries = [path for result in results for path in result]
-    top = (["verilator"] + top_args + args.flag + ["--Mdir", args.out / "top", "-y", netlist_dir]
-           + libraries + args.source + ["--build", "-j", str(args.jobs)])
-    if not run(top, args.out / "top.log"):
-        sys.exit(f"verilate_netlist: the top failed, see {args.out / 'top.log'}")
-    print(f"verilate_netlist: built {args.out / 'top'}")
+    print(f"verilate_netlist: built {binary}")
 
 
 if __name__ == "__main__":

@@ -87,7 +87,7 @@ The radix-64 runs predate the change of the output watchdog that runs its
 timer in a session only for flits in flight and for starts that do not fit.
 The exception is ``stuck_output``, which ``make accept`` ran again on commit
 ffbe790 with the change in both builds, with the same figures. Every radix-64
-run, the ``make synth`` figures and the gate-level netlists also predate these
+run and the ``make synth`` figures also predate these
 changes:
 
 * the registered tx valid,
@@ -465,14 +465,30 @@ resume it from the global route.
 Gate level
 ----------
 
-``make gls_reset`` passed in both builds on the netlists of commit 966075e,
-before the output watchdog's timer was limited to flits in flight, so the
-output port's RTL has changed since. Each netlist took 30 to 51 minutes and
-1.9 GB in Yosys, and each reset check 11 to 23 minutes and 7 GB in Icarus, on
-a machine shared with other builds.
+We ran ``make gls_reset`` and ``make gls_test`` in both builds on the
+netlists of commit a9651db, and all four passed. Each netlist took 25
+minutes and 2.0 GB in Yosys (both built at once), and each reset check 6
+minutes and 7.1 GB in Icarus. ``make gls_test`` took 28 minutes in the
+dragonfly build and 25 minutes in the Clos build at three jobs, with 3.5 GB
+in all. Most of that went to the 24 unit libraries (21 to 24 minutes), then
+3 minutes to the top and 61 to 80 seconds to the simulation. The machine was
+shared with two layouts at a load of 10 to 16 on 8 cores, so these times are
+high.
 
-``make gls_test`` passed on the same dragonfly netlist, now that its
-synthesis ties undefined constants to 0. They had come up random in
-Verilator and set the error log's lost flag. The run took 3 hours 17 minutes
-at one job, almost all of it to verilate the 24 units of the netlist, and 32
-seconds to simulate. The Clos build has no ``make gls_test`` run.
+The unit libraries are built in parallel and their own C++ is compiled at
+-O0. On one input buffer synthesized alone (49,772 cells), Verilator took 78
+CPU seconds and the C++ compile 237 at -O1 and 74 at -O0, with the same
+memory (757 MB per compiler process). The top and the Verilator run-time
+library keep their default optimization. At the default ``JOBS`` (every core)
+up to 8 library builds of up to 1.2 GB each can run at once.
+
+An earlier ``make gls_test`` run, on the dragonfly netlist of commit 966075e
+at one job, took 3 hours 17 minutes, almost all of it to verilate the units.
+Its synthesis ties undefined constants to 0, because they had come up random
+in Verilator and set the error log's lost flag.
+
+Both synthesis logs carry about 20,000 warnings that a wire is used but has
+no driver, mostly from the script's ``check`` step. Yosys reads only the RAM
+macros as Liberty cells, not the standard cells, so it cannot see the cells'
+outputs. The tests pass, so the drivers exist, but the warnings would hide a
+real one. Reading the cell libraries before ``check`` has not been tried.

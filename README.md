@@ -134,16 +134,16 @@ what they left out is in the sign-off notes.
 | Layout, radix-16 global CSR block, dragonfly, 7,671 cells | as above | setup +458 / +905 ps, hold +31 / +26 ps, 0 DRC, 0 unrouted | `make pnr` | 70e71a3 (CSR RTL unchanged since) |
 | Layout, radix-16 global CSR block, Clos, 7,641 cells | as above | setup +484 / +914 ps, hold +28 / +27 ps, 0 DRC, 0 unrouted | `make pnr` | 0ed3205 |
 | Layout, radix-16 route block, dragonfly, 33,524 cells and 8 RAM macros | as above | setup +56 / +674 ps, hold +52 / +20 ps, 0 DRC, 0 unrouted | `make pnr` (detailed routing resumed by hand, see the sign-off notes, Layout) | ca1edcb (route RTL unchanged since) |
-| Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (552,483 and 554,131 cells, with 128 RAM macros each) | `make gls_reset` | 966075e |
-| Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist, with 1,600 packets (7,817 flits) delivered in 6,529 cycles and 0 errors | `make gls_test` | 966075e |
+| Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (561,919 and 561,623 cells, with 128 RAM macros each) | `make gls_reset` | a9651db |
+| Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist, with 1,600 packets (7,817 flits) delivered in 6,529 cycles and 0 errors, and `clos2x2` `random` seed 1 on the Clos netlist, with 1,600 packets (7,980 flits) in 7,732 cycles and 0 errors. Both match the RTL run of the same test | `make gls_test` | a9651db |
 
 ## Known issues
 
 No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`. Each issue
 below gives its reason, and the sign-off notes give the runs behind it.
 
-- The radix-64 runs, the `make synth` figures and the gate-level netlists
-  predate several RTL changes (sign-off notes, Acceptance runs at radix 64).
+- The radix-64 runs and the `make synth` figures predate several RTL
+  changes (sign-off notes, Acceptance runs at radix 64).
   They will be measured again on the release tree.
 - The radix-64 bad-neighbor figures come from commit 9981e1c rather than
   966075e, because the testbench of 966075e took down one port's link at a
@@ -227,7 +227,6 @@ below gives its reason, and the sign-off notes give the runs behind it.
   minimum input delays, not the 80 ps now in the SDC.
 - The layout partition comes from a synthesis of the radix-16 tile run by
   hand outside a make target.
-- The Clos build has no `make gls_test` run.
 - The `make synth` figures have no wire delays or clock uncertainty, so
   layout will take some of the margin.
 - The tile is far larger than the architecture's estimate of about 30,000

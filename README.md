@@ -186,9 +186,11 @@ below gives its reason, and the sign-off notes give the runs behind it.
   neither discarded nor counted, so a bad neighbor can move packets between
   message classes. Whether the mismatch should be a bad-VC fault is open.
   No test sends such a packet.
-- The interface notes state that `ready_o` falls two cycles after
-  `link_up_i` and is low for exactly one cycle. The router tests still check
-  their own bound of 8 cycles (they measure 3), not this exact timing.
+- The interface notes do not say in which cycle a register read samples,
+  so `drain_end` checks only `STATUS` reads that lie wholly before or after a
+  stated drain edge, which pins an edge to about one read (about 7 cycles),
+  and `port_reset_tail` assumes that a read samples no earlier than its
+  setup cycle.
 - `make ci` has not been timed on a 2-core machine, and two switch and output
   testbench compiles beside a layout can run a 24 GB machine out of memory
   (sign-off notes, Test runs).

@@ -41,23 +41,56 @@ module okr_ingress
     VcDiscard = 2'd2
   } vc_state_e;
 
+  // LEGAL VCS BY ROLE
+  logic [NumVcs-1:0] role_vcs;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      logic [1:0] level;
+      level = 2'(v);
+      if (Build == BuildClos) begin
+        role_vcs[v] = 1'b1;
+      end else begin
+        unique case (cfg_i.role)
+          RoleTerminal: role_vcs[v] = (level == 2'd0);
+          RoleLocal:    role_vcs[v] = (level != 2'd3);
+          RoleGlobal:   role_vcs[v] = !level[1];
+          default:      role_vcs[v] = 1'b0;
+        endcase
+      end
+    end
+  end
+
   // RX REGISTER
+  // The destination range and the VC's legality by role are checked as the flit is
+  // registered, to keep DEST_LIMIT and the role off the paths from cfg_i to the unit ports.
+  // A write to either therefore applies to flits one cycle later than a CTRL write.
+  // Only the destination of the incoming header is read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  pkt_hdr_t rx_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic rx_valid_q;
   logic rx_first_q;
   logic rx_last_q;
   logic [VcW-1:0] rx_vc_q;
   logic rx_poison_q;
+  logic rx_dest_ok_q;  // dest within DEST_LIMIT
+  logic rx_role_ok_q;  // VC legal by the port's role
   logic [FlitW-1:0] rx_data_q;
   logic link_up_q;
 
+  assign rx_hdr = pkt_hdr_t'(rx_flit_i.data[HdrW-1:0]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rx_valid_q  <= 1'b0;
-      rx_first_q  <= 1'b0;
-      rx_last_q   <= 1'b0;
-      rx_vc_q     <= '0;
-      rx_poison_q <= 1'b0;
-      link_up_q   <= 1'b0;
+      rx_valid_q   <= 1'b0;
+      rx_first_q   <= 1'b0;
+      rx_last_q    <= 1'b0;
+      rx_vc_q      <= '0;
+      rx_poison_q  <= 1'b0;
+      rx_dest_ok_q <= 1'b0;
+      rx_role_ok_q <= 1'b0;
+      link_up_q    <= 1'b0;
     end else begin
       rx_valid_q  <= rx_flit_i.valid;
       rx_first_q  <= rx_flit_i.first;
@@ -65,6 +98,10 @@ module okr_ingress
       rx_vc_q     <= rx_flit_i.vc;
       rx_poison_q <= rx_flit_i.poison;
       link_up_q   <= link_up_i;
+      if (rx_flit_i.valid) begin
+        rx_dest_ok_q <= (rx_hdr.dest <= cfg_i.dest_limit);
+        rx_role_ok_q <= role_vcs[rx_flit_i.vc];
+      end
     end
   end
 
@@ -125,28 +162,6 @@ module okr_ingress
   assign rx_session_o = session_q;
   assign session_start_o = session_start;
 
-  // LEGAL VCS
-  logic [NumVcs-1:0] role_vcs;
-  logic [NumVcs-1:0] legal_vcs;
-
-  always_comb begin
-    for (int v = 0; v < NumVcs; v++) begin
-      logic [1:0] level;
-      level = 2'(v);
-      if (Build == BuildClos) begin
-        role_vcs[v] = 1'b1;
-      end else begin
-        unique case (cfg_i.role)
-          RoleTerminal: role_vcs[v] = (level == 2'd0);
-          RoleLocal:    role_vcs[v] = (level != 2'd3);
-          RoleGlobal:   role_vcs[v] = !level[1];
-          default:      role_vcs[v] = 1'b0;
-        endcase
-      end
-    end
-    legal_vcs = role_vcs & cfg_i.legal_vcs;
-  end
-
   // PER-VC STATE
   vc_state_e [NumVcs-1:0] state_q;
   vc_state_e [NumVcs-1:0] state_d;
@@ -165,23 +180,25 @@ module okr_ingress
   pkt_hdr_t hdr;
   logic active;
   logic check_ok;
-  logic dest_ok;
+  logic vc_ok;
   cause_e header_fault;
   cause_e payload_fault;
 
   assign hdr = pkt_hdr_t'(rx_data_q[HdrW-1:0]);
   assign active = rx_valid_q && session_now;
   assign check_ok = (hdr_check(hdr[HdrFieldsW-1:0]) == hdr.check);
-  assign dest_ok = (hdr.dest <= cfg_i.dest_limit);
+
+  // The legal VC mask is a CTRL field, so it applies in the check cycle, as port reset does.
+  assign vc_ok = rx_role_ok_q && cfg_i.legal_vcs[rx_vc_q];
 
   always_comb begin
     if (rx_poison_q) begin
       header_fault = CausePoison;
     end else if (!check_ok) begin
       header_fault = CauseHdrCheck;
-    end else if (!legal_vcs[rx_vc_q]) begin
+    end else if (!vc_ok) begin
       header_fault = CauseBadVc;
-    end else if (!dest_ok) begin
+    end else if (!rx_dest_ok_q) begin
       header_fault = CauseDestRange;
     end else if (!slot_avail[rx_vc_q] || order_full[rx_vc_q]) begin
       header_fault = CauseOverrun;

@@ -928,5 +928,10 @@ Requests that meet
   A packet that the tx has started continues to its tail as a discard,
   and every later packet is discarded whole. Each of these packets, including
   one cut at the pins, counts once as tx port reset, never as tx link down.
+* ``DEST_LIMIT`` or ``CTRL`` written while headers arrive. Either write takes
+  effect in cycle ``e``, two cycles before its ``pready_o``. A header that
+  reaches ``rx_flit_i`` in cycle ``e`` or later is checked against the new
+  ``DEST_LIMIT``, and one that reaches it in cycle ``e - 1`` or later against
+  the new legal VC mask, because the mask is applied after the rx register.
 * Link-down in the cycle a flit arrives. The flit is outside the session and
   is ignored.

@@ -2165,9 +2165,10 @@ module tb_ibuf #(
       model.error($sformatf("packet_sched ample: only %0d cycles with two queues released",
                             bus_overlap));
 
-    // Column 0 contested
+    // Column 0 contested. Ten pairs kept both queues released for as few as 96 cycles on some
+    // seeds, below the floor of 100, so fourteen are sent.
     row_slow[0] = 24;
-    two_flows(a, b, 10);
+    two_flows(a, b, 14);
     wait_quiet(6000, "packet_sched contested");
     row_slow[0] = 0;
     if (bus_left_dry == 0)
@@ -2176,10 +2177,11 @@ module tb_ibuf #(
       model.error($sformatf("packet_sched contested: only %0d cycles with two queues released",
                             bus_overlap - overlap_ample));
     metrics.push_back($sformatf(
-                      "METRIC packet_sched flits=%0d ample_flits=%0d overlap_cycles=%0d left_dry=%0d gaps_dry=%0d",
-                      bus_flits, flits_ample, bus_overlap, bus_left_dry, bus_gaps_dry));
+                      "METRIC packet_sched flits=%0d ample_flits=%0d ample_overlap=%0d contested_overlap=%0d left_dry=%0d gaps_dry=%0d",
+                      bus_flits, flits_ample, overlap_ample, bus_overlap - overlap_ample, bus_left_dry,
+                      bus_gaps_dry));
     bus_watch = 1'b0;
-    expect_released(36);
+    expect_released(44);
     expect_only();
     final_checks("packet_sched");
   endtask

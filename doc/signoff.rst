@@ -32,6 +32,29 @@ Seed sweeps:
   ran on the tree just before the output watchdog change, and has not run
   with it. The radix-4 sweep and the switch and output unit sweeps ran with
   it.
+* The sweep of commit a9651db at radix 4 ran seeds 1 to 50 of ``random``,
+  ``reset``, ``faults``, ``link_down``, ``commit``, ``hotspot`` and
+  ``port_reset`` in both builds (4,600 router runs in all), and seeds 1 to 43
+  or 44 of every other router test listed then, except the three race tests,
+  which need the coverage build and ran at seed 1 only. The unit sweep (2,996
+  runs) ran seeds 1 to 50 of every route test, of the input buffer's random
+  tests and ``packet_sched``, and of the switch and output unit's random
+  tests. The other input buffer tests reached seed 16 and the other switch
+  and output tests ran at seed 1 only. The sweep used builds without
+  coverage. It found no design fault. ``packet_sched`` failed at 12 of 50
+  seeds because its contested phase was too short to keep both queues
+  released for its own floor of 100 cycles (96 to 112), and now sends 14
+  pairs instead of 10 (seeds 1 to 50 pass in both builds, 138 to 154 cycles).
+* In that sweep ``wdog_neighbor`` failed at seed 20 of the dragonfly build.
+  The rate behind the neighbor sinks was 0.6975 of port rate against 0.7068
+  with credits returned at once, a drop of 1.3% against the test's 1%, with
+  no drain and a longest wait of 69 cycles. The same rate came with the
+  timeout raised by 1,000 and by 4,000 cycles, so the watchdog plays no part.
+  Under full load the credit loop alone moves the rate by about 1% either
+  way against the ideal sink (46 seeds, 20 higher and 24 lower). The test's
+  reference is kept until the change of reference is decided. Against the
+  same sinks with ``WDOG_TIMEOUT`` at 0, seeds 1 to 50 pass in both builds
+  with at most 0.6%.
 * A sweep of ``wdog_neighbor`` (``make test SEEDS=...``) saw a worst wait of
   106 cycles (radix 4, Clos, seed 4), above the 99 of the listed seed, and no
   drain with the timeout at 146. At 21 cycles (the zero-load round trip plus

@@ -212,7 +212,13 @@ below gives its reason, and the sign-off notes give the runs behind it.
   cannot predict which packets a drain takes. Drains are covered by the
   directed stuck-output tests and by the switch and output testbench.
 - The radix-16 seed sweep ran on the tree just before the output watchdog
-  change and has not run with it.
+  change and has not run with it. The radix-4 and unit sweeps of commit
+  a9651db did not reach seed 50 for every test (sign-off notes, Test runs).
+- `wdog_neighbor` fails its own 1% rate check at seed 20 of the dragonfly
+  build (not a listed seed), because its reference sink returns credits at
+  once and the credit loop alone moves the rate by about 1%. No drain is
+  seen. The reference is kept until a change to the same sinks with the
+  watchdog off is decided.
 - `make pnr` has laid out only the congestion, port CSR, route and global CSR
   blocks of the dragonfly build and the global CSR block of the Clos build.
   The ingress, output, input buffer, row buffer and switch allocator blocks

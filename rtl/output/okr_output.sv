@@ -32,25 +32,38 @@ module okr_output #(
 
   // LINK SESSION
   // Credits reload in the cycle link_up is first seen, and packets start from the next.
+  // Port reset ends the session, and the next one starts only on a link that has been seen
+  // down since, so a link layer that is late to drop the link after a port reset cannot
+  // reopen the old session with its old credits.
   logic link_up_q;
   logic session_q;
+  logic session_d;
+  logic armed_q;
   logic link_rise;
   logic link_fall;
   logic active;
   logic port_reset;
 
+  assign port_reset = cfg_i.port_reset;
+  assign link_rise  = armed_q && link_up_q && !session_q && !port_reset;
+  assign session_d  = (session_q || link_rise) && link_up_q && !port_reset;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_up_q <= 1'b0;
       session_q <= 1'b0;
+      armed_q   <= 1'b0;
     end else begin
       link_up_q <= link_up_i;
-      session_q <= link_up_q;
+      session_q <= session_d;
+      if (link_rise) begin
+        armed_q <= 1'b0;
+      end else if (!link_up_q) begin
+        armed_q <= 1'b1;
+      end
     end
   end
 
-  assign port_reset   = cfg_i.port_reset;
-  assign link_rise    = link_up_q && !session_q;
   assign link_fall    = !link_up_q && session_q;
   assign active       = link_up_q && session_q && !port_reset;
   assign tx_session_o = session_q;
@@ -622,6 +635,8 @@ module okr_output #(
   `OKR_ASSERT(kept_no_drain_a, replay_req |=> (drain_q & ~$past(drain_q) & $past(port_held)) == '0)
 `endif
 
+  `OKR_ASSERT(reset_ends_session_a, port_reset |=> !tx_session_o)
+  `OKR_ASSERT(session_rise_a, $rose(tx_session_o) |-> $past(link_rise))
   `OKR_ASSERT(one_start_a, $onehot0(start_grant))
   `OKR_ASSERT(start_active_a, start_valid |-> active)
   `OKR_ASSERT(link_active_a, link_valid |-> active)
@@ -640,6 +655,24 @@ module okr_output #(
   `OKR_COVER(waiter_blocks_c, |(start_want & ~start_short & ~alloc_req))
 
 `ifndef OKR_NO_ASSERT
+  // A link that stayed up through a port reset which ended its session is stale until it
+  // is seen low, and no session starts on it.
+  logic stale_link_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_link_q <= 1'b0;
+    end else if (!link_up_q) begin
+      stale_link_q <= 1'b0;
+    end else if (session_q && port_reset) begin
+      stale_link_q <= 1'b1;
+    end
+  end
+
+  `OKR_ASSERT(stale_no_session_a, stale_link_q |-> !link_rise && !tx_session_o)
+  `OKR_COVER(stale_link_c, stale_link_q && !port_reset)
+  `OKR_COVER(restart_after_stale_c, link_rise && $past(stale_link_q))
+
   // No interleaving within an output VC on the link. A packet cut by link-down or port
   // reset leaves its VC open until the next session.
   logic [NumVcs-1:0] tx_open_q;

@@ -54,21 +54,37 @@ module okr_output_fv
   );
 
   // SESSION GLUE OF THE TX CREDIT PROOFS
-  // The link is seen one cycle late, credits reload in the first cycle it is seen up, and
-  // returns and starts are taken from the next cycle on. Starts come one at a time and only
-  // then. The raw credit input and the pool sizes go straight to the unit.
+  // The link is seen one cycle late. A session runs from a cycle the link is seen up outside
+  // port reset, having been seen down since the last session ended, to a cycle it is seen
+  // down or port reset is set. The tx credit proofs take as their seen link one that is up
+  // in every cycle of the session and in the cycle port reset ends it. Credits reload in the
+  // first cycle of the session, and returns and starts are taken from the next cycle on.
+  // Starts come one at a time and only then. The raw credit input and the pool sizes go
+  // straight to the unit.
   logic link_up_q;
-  logic session_q;
+  logic seen_down_q;
+  logic run;
+  logic run_q;
+
+  assign run = link_up_q && !cfg_i.port_reset && (run_q || seen_down_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_up_q <= 1'b0;
-      session_q <= 1'b0;
+      link_up_q   <= 1'b0;
+      seen_down_q <= 1'b0;
+      run_q       <= 1'b0;
     end else begin
-      link_up_q <= link_up_i;
-      session_q <= link_up_q;
+      link_up_q   <= link_up_i;
+      seen_down_q <= !link_up_q || (seen_down_q && !run);
+      run_q       <= run;
     end
   end
+
+  // The session state of the port matches this model, so the induction holds.
+  session_p: assert property (@(posedge clk_i) !rst_ni || u_dut.session_q == run_q);
+  armed_p: assert property (@(posedge clk_i) !rst_ni || u_dut.armed_q == seen_down_q);
+  link_seen_p: assert property (@(posedge clk_i) !rst_ni || u_dut.link_up_q == link_up_q);
+  status_p: assert property (@(posedge clk_i) !rst_ni || tx_session == run_q);
 
   logic [NumVcs-1:0] grant;
 
@@ -76,10 +92,10 @@ module okr_output_fv
 
   accept_p:
   assert property (@(posedge clk_i) !rst_ni
-                   || u_dut.u_tx_credit.accept_i == (link_up_q && session_q));
+                   || u_dut.u_tx_credit.accept_i == (link_up_q && run_q));
   reload_p:
   assert property (@(posedge clk_i) !rst_ni
-                   || u_dut.u_tx_credit.reload_i == (link_up_q && !session_q));
+                   || u_dut.u_tx_credit.reload_i == (run && !run_q));
   credit_in_p:
   assert property (@(posedge clk_i) !rst_ni || u_dut.u_tx_credit.tx_credit_i == tx_credit_i);
   pool_sizes_p:
@@ -113,7 +129,6 @@ module okr_output_fv
   start_fits_p:
   assert property (@(posedge clk_i) !rst_ni || grant == '0 || (OccW + 1)'(grant_len) <= grant_avail);
   start_session_p:
-  assert property (@(posedge clk_i) !rst_ni || grant == '0
-                   || (link_up_q && session_q && !cfg_i.port_reset));
+  assert property (@(posedge clk_i) !rst_ni || grant == '0 || (run && run_q));
 
 endmodule

@@ -658,20 +658,29 @@ module okr_output #(
   // A link that stayed up through a port reset which ended its session is stale until it
   // is seen low, and no session starts on it.
   logic stale_link_q;
+  logic reset_ended_q;  // the last session ended by port reset on a link still up
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stale_link_q <= 1'b0;
-    end else if (!link_up_q) begin
-      stale_link_q <= 1'b0;
-    end else if (session_q && port_reset) begin
-      stale_link_q <= 1'b1;
+      stale_link_q  <= 1'b0;
+      reset_ended_q <= 1'b0;
+    end else begin
+      if (!link_up_q) begin
+        stale_link_q <= 1'b0;
+      end else if (session_q && port_reset) begin
+        stale_link_q <= 1'b1;
+      end
+      if (link_rise) begin
+        reset_ended_q <= 1'b0;
+      end else if (session_q && port_reset && link_up_q) begin
+        reset_ended_q <= 1'b1;
+      end
     end
   end
 
   `OKR_ASSERT(stale_no_session_a, stale_link_q |-> !link_rise && !tx_session_o)
   `OKR_COVER(stale_link_c, stale_link_q && !port_reset)
-  `OKR_COVER(restart_after_stale_c, link_rise && $past(stale_link_q))
+  `OKR_COVER(restart_after_stale_c, link_rise && reset_ended_q)
 
   // No interleaving within an output VC on the link. A packet cut by link-down or port
   // reset leaves its VC open until the next session.

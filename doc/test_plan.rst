@@ -610,8 +610,7 @@ needs ``link_up_i`` low for a cycle can be seen.
      - The port reset of ``session_edges`` with ``STATUS`` read while
        ``link_up_i`` is held high after ``ready_o`` is back. It must show
        ready and no rx or tx session, and after ``link_up_i`` has been low it
-       must show both sessions. Marked ``xfail``, because ``STATUS`` shows a
-       tx session while ``link_up_i`` is still held
+       must show both sessions
    * - ``first_cycle_credit``
      - Four link-ups of one port, each with a return in the session's first
        cycle (VC 0 with 15, another VC with 15, a random VC and count, and a

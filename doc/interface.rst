@@ -230,6 +230,14 @@ drops ready. A new session also needs ``link_up_i`` to have been low in at
 least one cycle since the previous session ended. A link-down meets this
 already, but after a session that port reset ended, the link layer must take
 ``link_up_i`` low for at least one cycle before the port can start another.
+The tx keeps the same rule. Port reset ends its session in the first cycle
+of port reset, so ``STATUS`` bit 2 is low from the next cycle, while after a
+link-down it falls two cycles after ``link_up_i``. Until a new session
+starts, the tx behaves as with the link down, even while ``link_up_i`` stays
+high. It sends nothing, ignores returns and runs the watchdog as outside a
+session. The tx does not wait for ``ready_o``, so a link that the link layer
+takes down and up again within port reset starts the tx session in the first
+cycle after port reset, and the rx session when ``ready_o`` is high.
 
 ``ready_o`` rises when the router is out of reset, the port is not in port
 reset, and no packet that the tx began to discard in port reset is still in

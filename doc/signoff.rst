@@ -378,11 +378,11 @@ for a radix-16 tile (209,000, see Layout). At radix 64 the switch alone is
 Layout
 ------
 
-``make pnr`` has laid out four of the radix-16 tile's blocks (congestion,
-port CSR, route and the global CSR block) in the dragonfly build, and the
-global CSR block in the Clos build. The ingress, output, input buffer, row
-buffer and switch allocator blocks have no layout figure yet, nor have the
-Clos ingress, route and output blocks.
+``make pnr`` has laid out five of the radix-16 tile's blocks (congestion,
+port CSR, route, switch allocator and the global CSR block) in the dragonfly
+build, and the global CSR block in the Clos build. The ingress, output, input
+buffer and row buffer blocks have no layout figure yet, nor have the Clos
+ingress, route and output blocks.
 
 The partition comes from one synthesis of the radix-16 tile with its units
 kept, run by hand with the flow's synthesis step outside a make target:
@@ -462,8 +462,18 @@ pass of its detailed routing, at 90% with 1,809 violations, when the job that
 ran it ended. A later run with the lock handover of R5-3 (commit 5622516,
 10,478 cells) met setup by 7 ps at the slow corner after global routing, and
 was stopped at 40% of the first pass of its detailed routing, with 2,559
-violations, to leave the memory to the route block. Whether these settings
-remove the routing violations is still not known.
+violations, to leave the memory to the route block.
+
+The allocator's layout figure comes from a run of commit 759ea91, whose
+switch RTL, SDC and ``syn/pnr.mk`` are unchanged since. We ran the flow's own
+make with the target ``finish`` from a clean clone at 2 threads, as ``make
+pnr`` runs each block, and read the figures with ``syn/pnr_report.py``. It
+met setup by 10 ps after CTS and by 7 ps after global routing at the slow
+corner. Its detailed routing left 3,293 violations after the first pass and
+none at the end, and repair after routing gave setup +34 ps at the slow
+corner. The whole run took about 2 hours 30 minutes, with at most 5.1 GB in
+detailed routing, beside the ingress layout and test builds at a load of 11
+to 15 on 8 cores.
 
 Ingress
 ~~~~~~~
@@ -482,8 +492,26 @@ against 1,180 ps before, with the ports unchanged cycle for cycle. The
 ps and +41 ps at the floorplan). The second run (commit 77c250d, whose
 ingress RTL is unchanged since) met setup by 10 ps at the slow corner after
 global routing, the worst path now running from ``cfg_i`` through to
-``wr_o``. Its detailed routing has not run yet, and the work tree is kept to
-resume it from the global route.
+``wr_o``. Its work tree did not survive to resume its detailed routing.
+
+A third run, of commit 759ea91 from a clean clone at 4 threads, met setup by
+5 ps after CTS and by 10 ps after global routing at the slow corner, again on
+``cfg_i`` to ``wr_o`` (the destination limit through the range compare, a
+port-to-port path with 750 ps). Its detailed routing left 7,109 violations
+after the first pass and 741 after the second, and was stopped at 60% of the
+third (638 violations), after 1 hour 47 minutes at 9.7 GB, to free the memory
+for a ``make ci`` check.
+
+The destination range and the VC's legality by role are now checked as the
+rx flit is registered, so ``DEST_LIMIT`` and the role no longer reach the
+unit's ports, and a write to ``DEST_LIMIT`` applies one cycle later than a
+``CTRL`` write (interface notes, Requests that meet). At the floorplan the
+worst setup slack went from +41 ps to +146 ps, on ``port_reset`` to
+``rel_o.valid``. Part of that gain is variation between synthesis runs,
+because the ``port_reset`` paths, which the change does not touch, moved by
+40 to 120 ps between runs. The ``port_reset`` and legal VC mask paths stay,
+because ``CTRL`` takes effect in a stated cycle. The ingress block has no
+layout of this RTL yet.
 
 Gate level
 ----------

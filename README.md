@@ -131,9 +131,10 @@ what they left out is in the sign-off notes.
 | Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` | 655be39 |
 | Layout, radix-16 congestion block, dragonfly, 400 MHz | routed, no DRC, no negative setup or hold slack at either corner | setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted | `make pnr` | not recorded |
 | Layout, radix-16 port CSR block, dragonfly | as above | setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted | `make pnr` | not recorded |
-| Layout, radix-16 global CSR block, dragonfly, 7,671 cells | as above | setup +458 / +905 ps, hold +31 / +26 ps, 0 DRC, 0 unrouted | `make pnr` | 70e71a3 (CSR RTL unchanged since) |
-| Layout, radix-16 global CSR block, Clos, 7,641 cells | as above | setup +484 / +914 ps, hold +28 / +27 ps, 0 DRC, 0 unrouted | `make pnr` | 0ed3205 |
+| Layout, radix-16 global CSR block, dragonfly, 7,671 cells | as above | setup +458 / +905 ps, hold +31 / +26 ps, 0 DRC, 0 unrouted | `make pnr` | 70e71a3 (the CSR RTL has changed since only in its identity constant) |
+| Layout, radix-16 global CSR block, Clos, 7,641 cells | as above | setup +484 / +914 ps, hold +28 / +27 ps, 0 DRC, 0 unrouted | `make pnr` | 0ed3205 (the CSR RTL has changed since only in its identity constant) |
 | Layout, radix-16 route block, dragonfly, 33,524 cells and 8 RAM macros | as above | setup +56 / +674 ps, hold +52 / +20 ps, 0 DRC, 0 unrouted | `make pnr` (detailed routing resumed by hand, see the sign-off notes, Layout) | ca1edcb (route RTL unchanged since) |
+| Layout, radix-16 switch allocator, dragonfly, 11,872 cells | as above | setup +34 / +869 ps, hold +33 / +39 ps, 0 DRC, 0 unrouted | `make pnr` (the flow's `finish` from a clean clone, read by `syn/pnr_report.py`, see the sign-off notes, Layout) | 759ea91 (switch RTL unchanged since) |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (561,919 and 561,623 cells, with 128 RAM macros each) | `make gls_reset` | a9651db |
 | Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist, with 1,600 packets (7,817 flits) delivered in 6,529 cycles and 0 errors, and `clos2x2` `random` seed 1 on the Clos netlist, with 1,600 packets (7,980 flits) in 7,732 cycles and 0 errors. Both match the RTL run of the same test | `make gls_test` | a9651db |
 
@@ -219,16 +220,14 @@ below gives its reason, and the sign-off notes give the runs behind it.
   once and the credit loop alone moves the rate by about 1%. No drain is
   seen. The reference is kept until a change to the same sinks with the
   watchdog off is decided.
-- `make pnr` has laid out only the congestion, port CSR, route and global CSR
-  blocks of the dragonfly build and the global CSR block of the Clos build.
-  The ingress, output, input buffer, row buffer and switch allocator blocks
-  have no layout figure yet, nor have the Clos ingress, route and output
-  blocks (sign-off notes, Layout).
-- The switch allocator's detailed routing has left routing violations in
-  every run so far, and whether its present utilization and pin settings
-  remove them is not known.
-- The ingress block's second layout met setup after global routing, and its
-  detailed routing has not run yet.
+- `make pnr` has not laid out the ingress, output, input buffer and row
+  buffer blocks, nor the Clos ingress, route and output blocks (sign-off
+  notes, Layout). The global CSR block must be laid out again in both builds,
+  because its identity constant changed for version 1.0.
+- The ingress block's last layout met setup by 10 ps after global routing
+  and was stopped in detailed routing. Its destination and role checks have
+  since moved to the rx register for margin, so it has no layout of the
+  present RTL.
 - The route block's layout figure comes from a `make pnr` run whose detailed
   routing was resumed by hand from the saved global route.
 - The port CSR layout used 60 ps of credited sending clock tree in its

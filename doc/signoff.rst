@@ -469,11 +469,12 @@ switch RTL, SDC and ``syn/pnr.mk`` are unchanged since. We ran the flow's own
 make with the target ``finish`` from a clean clone at 2 threads, as ``make
 pnr`` runs each block, and read the figures with ``syn/pnr_report.py``. It
 met setup by 10 ps after CTS and by 7 ps after global routing at the slow
-corner. Its detailed routing left 3,293 violations after the first pass and
-none at the end, and repair after routing gave setup +34 ps at the slow
-corner. The whole run took about 2 hours 30 minutes, with at most 5.1 GB in
-detailed routing, beside the ingress layout and test builds at a load of 11
-to 15 on 8 cores.
+corner. Its detailed routing left 3,293, 489, 331, 1 and 0 violations after
+its five passes, and the routed block meets setup by 34 ps at the slow
+corner, on a path of about 33 cells from ``head_side_i`` to ``grant_o``. The
+whole run took 2 hours 34 minutes, of which detailed routing took 2 hours 3
+minutes and at most 5.2 GB, beside the ingress layout and test builds at a
+load of 11 to 15 on 8 cores.
 
 Ingress
 ~~~~~~~
@@ -499,8 +500,9 @@ A third run, of commit 759ea91 from a clean clone at 4 threads, met setup by
 ``cfg_i`` to ``wr_o`` (the destination limit through the range compare, a
 port-to-port path with 750 ps). Its detailed routing left 7,109 violations
 after the first pass and 741 after the second, and was stopped at 60% of the
-third (638 violations), after 1 hour 47 minutes at 9.7 GB, to free the memory
-for a ``make ci`` check.
+third (638 violations), after 1 hour 52 minutes at up to 10 GB, to free the
+memory for a ``make ci`` check. Its work tree may not survive, so a later run
+starts again, and its detailed routing needs about 10 GB of its own.
 
 The destination range and the VC's legality by role are now checked as the
 rx flit is registered, so ``DEST_LIMIT`` and the role no longer reach the

@@ -11,11 +11,12 @@ what we tried that did not work.
 Test runs
 ---------
 
-We ran ``make ci`` with ``JOBS=8`` on a clean clone of commit 5ed39cb with an
+We ran ``make ci`` with ``JOBS=8`` on a clean clone of commit 09b1c6a with an
 empty ``HOME``. Its figures, and those of its coverage, formal and mutant
-steps, are in the results table of the README. The 8 cores otherwise ran one
-radix-4 test build at a time and, for the first 8 minutes, the last report
-step of a layout.
+steps, are in the results table of the README. From its 11th minute the 8
+cores also ran the layout of the global CSR block at 2 threads. The check
+before it, of commit 5ed39cb, took 29 minutes 54 seconds and 154 CPU minutes
+for 376 tests, beside one radix-4 test build at a time.
 
 The radix-16 testbenches link one tile library per build variant instead of
 a flat router with the tile's code emitted once per tile.
@@ -318,9 +319,10 @@ values.
 Run time
 ~~~~~~~~
 
-In the ``make ci`` check of commit 5ed39cb, ``make formal`` ran eight tasks at
-a time and stayed within its share of about 3 minutes and 900 CPU seconds. The
-longest task took 112 CPU seconds (``rx_credit:pool``). With ``JOBS=6`` on
+In the ``make ci`` check of commit 09b1c6a, ``make formal`` ran eight tasks at
+a time in 170 seconds and 748 CPU seconds, within its share of about 3 minutes
+and 900 CPU seconds. The longest task took 132 CPU seconds (``rx_credit:pool``),
+against 112 in the check of commit 5ed39cb (138 seconds, 637 CPU seconds). With ``JOBS=6`` on
 commit 28dcfec, beside layouts (load 9 to 13), it took 311 seconds and 762 CPU
 seconds. The largest tasks are ``rx_credit:pool`` (134 CPU seconds),
 ``row_buf:in_order`` (92) and ``inbuf:chains`` (81), and CPU times have varied
@@ -349,7 +351,7 @@ The testbenches of ``make test`` are built with line coverage and the cover
 points, so ``make coverage`` builds nothing and reports on the tests that
 passed in the last ``make test``. Only testbench code is switched off for
 coverage (``dv/cover/cover.vlt``). The figures in the results table come from
-the tests that passed in the ``make ci`` check of commit 5ed39cb.
+the tests that passed in the ``make ci`` check of commit 09b1c6a.
 
 Mutants
 -------

@@ -146,6 +146,9 @@ below gives its reason, and the sign-off notes give the runs behind it.
 - The radix-64 runs and the `make synth` figures predate several RTL
   changes (sign-off notes, Acceptance runs at radix 64).
   They will be measured again on the release tree.
+- The gate-level checks ran on the netlists of commit a9651db, before the
+  ingress checks moved to the rx register and before port reset ended the tx
+  session, so the ingress and output RTL has changed since.
 - The radix-64 bad-neighbor figures come from commit 9981e1c rather than
   966075e, because the testbench of 966075e took down one port's link at a
   time and reached only about 1 packet in 780 in the link-down class.

@@ -382,7 +382,13 @@ Layout
 
 ``make pnr`` has laid out five of the radix-16 tile's blocks (congestion,
 port CSR, route, switch allocator and the global CSR block) in the dragonfly
-build, and the global CSR block in the Clos build. The ingress, output, input
+build, and the global CSR block in the Clos build. The global CSR block was laid out
+again in both builds on commit 531fdb8, after its identity constant changed
+for version 1.0, with the flow's own make and the target ``finish`` from a
+clean clone, as ``make pnr`` runs each block. The runs took 37 minutes
+(dragonfly, 2 threads) and 26 minutes (Clos, 3 threads), beside other work.
+The figures of the earlier runs (commits 70e71a3 and 0ed3205) were within 31
+ps of these. The ingress, output, input
 buffer and row buffer blocks have no layout figure yet, nor have the Clos
 ingress, route and output blocks.
 

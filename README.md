@@ -131,8 +131,8 @@ what they left out is in the sign-off notes.
 | Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` | 655be39 |
 | Layout, radix-16 congestion block, dragonfly, 400 MHz | routed, no DRC, no negative setup or hold slack at either corner | setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted | `make pnr` | not recorded |
 | Layout, radix-16 port CSR block, dragonfly | as above | setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted | `make pnr` | not recorded |
-| Layout, radix-16 global CSR block, dragonfly, 7,671 cells | as above | setup +458 / +905 ps, hold +31 / +26 ps, 0 DRC, 0 unrouted | `make pnr` | 70e71a3 (the CSR RTL has changed since only in its identity constant) |
-| Layout, radix-16 global CSR block, Clos, 7,641 cells | as above | setup +484 / +914 ps, hold +28 / +27 ps, 0 DRC, 0 unrouted | `make pnr` | 0ed3205 (the CSR RTL has changed since only in its identity constant) |
+| Layout, radix-16 global CSR block, dragonfly, 7,693 cells | as above | setup +489 / +910 ps, hold +27 / +28 ps, 0 DRC, 0 unrouted | `make pnr` (the flow's `finish` from a clean clone, read by `syn/pnr_report.py`) | 531fdb8 |
+| Layout, radix-16 global CSR block, Clos, 7,719 cells | as above | setup +488 / +911 ps, hold +29 / +28 ps, 0 DRC, 0 unrouted | `make pnr` (the flow's `finish` from a clean clone, read by `syn/pnr_report.py`) | 531fdb8 |
 | Layout, radix-16 route block, dragonfly, 33,524 cells and 8 RAM macros | as above | setup +56 / +674 ps, hold +52 / +20 ps, 0 DRC, 0 unrouted | `make pnr` (detailed routing resumed by hand, see the sign-off notes, Layout) | ca1edcb (route RTL unchanged since) |
 | Layout, radix-16 switch allocator, dragonfly, 11,872 cells | as above | setup +34 / +869 ps, hold +33 / +39 ps, 0 DRC, 0 unrouted | `make pnr` (the flow's `finish` from a clean clone, read by `syn/pnr_report.py`, see the sign-off notes, Layout) | 759ea91 (switch RTL unchanged since) |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (561,919 and 561,623 cells, with 128 RAM macros each) | `make gls_reset` | a9651db |
@@ -225,8 +225,7 @@ below gives its reason, and the sign-off notes give the runs behind it.
   watchdog off is decided.
 - `make pnr` has not laid out the ingress, output, input buffer and row
   buffer blocks, nor the Clos ingress, route and output blocks (sign-off
-  notes, Layout). The global CSR block must be laid out again in both builds,
-  because its identity constant changed for version 1.0.
+  notes, Layout).
 - The ingress block's last layout met setup by 10 ps after global routing
   and was stopped in detailed routing. Its destination and role checks have
   since moved to the rx register for margin, so it has no layout of the

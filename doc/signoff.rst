@@ -526,8 +526,13 @@ layout of this RTL yet.
 Gate level
 ----------
 
-We ran ``make gls_reset`` and ``make gls_test`` in both builds on the
-netlists of commit a9651db, and all four passed. Each netlist took 25
+``make gls_reset`` passed in both builds on the netlists of commit b8810f7,
+whose RTL is that of the last ``make ci`` check. Each netlist took 25 minutes
+and each reset check about 22 minutes in all, with 7.1 GB, beside two small
+layouts.
+
+Before that, we ran ``make gls_reset`` and ``make gls_test`` in both builds on
+the netlists of commit a9651db, and all four passed. Each netlist took 25
 minutes and 2.0 GB in Yosys (both built at once), and each reset check 6
 minutes and 7.1 GB in Icarus. ``make gls_test`` took 28 minutes in the
 dragonfly build and 25 minutes in the Clos build at three jobs, with 3.5 GB

@@ -527,9 +527,9 @@ Gate level
 ----------
 
 ``make gls_reset`` passed in both builds on the netlists of commit b8810f7,
-whose RTL is that of the last ``make ci`` check. Each netlist took 25 minutes
-and each reset check about 22 minutes in all, with 7.1 GB, beside two small
-layouts.
+whose RTL is that of the last ``make ci`` check. Each ``make gls_reset``,
+synthesis included, took about 22 minutes and at most 7.1 GB, beside two
+small layouts.
 
 Before that, we ran ``make gls_reset`` and ``make gls_test`` in both builds on
 the netlists of commit a9651db, and all four passed. Each netlist took 25

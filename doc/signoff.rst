@@ -526,10 +526,12 @@ layout of this RTL yet.
 Gate level
 ----------
 
-``make gls_reset`` passed in both builds on the netlists of commit b8810f7,
-whose RTL is that of the last ``make ci`` check. Each ``make gls_reset``,
-synthesis included, took about 22 minutes and at most 7.1 GB, beside two
-small layouts.
+``make gls_reset`` and ``make gls_test`` passed in both builds on the
+netlists of commit b8810f7, whose RTL is that of the last ``make ci`` check.
+Each ``make gls_reset``, synthesis included, took about 22 minutes and at
+most 7.1 GB, beside two small layouts. Each ``make gls_test`` then took 14 to
+15 minutes at three jobs, with at most 1.2 GB per process, and delivered the
+same packets, flits and cycles as the RTL run of its test.
 
 Before that, we ran ``make gls_reset`` and ``make gls_test`` in both builds on
 the netlists of commit a9651db, and all four passed. Each netlist took 25

@@ -136,7 +136,7 @@ what they left out is in the sign-off notes.
 | Layout, radix-16 route block, dragonfly, 33,524 cells and 8 RAM macros | as above | setup +56 / +674 ps, hold +52 / +20 ps, 0 DRC, 0 unrouted | `make pnr` (detailed routing resumed by hand, see the sign-off notes, Layout) | ca1edcb (route RTL unchanged since) |
 | Layout, radix-16 switch allocator, dragonfly, 11,872 cells | as above | setup +34 / +869 ps, hold +33 / +39 ps, 0 DRC, 0 unrouted | `make pnr` (the flow's `finish` from a clean clone, read by `syn/pnr_report.py`, see the sign-off notes, Layout) | 759ea91 (switch RTL unchanged since) |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (562,705 and 561,325 cells, with 128 RAM macros each) | `make gls_reset` | b8810f7 |
-| Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist, with 1,600 packets (7,817 flits) delivered in 6,529 cycles and 0 errors, and `clos2x2` `random` seed 1 on the Clos netlist, with 1,600 packets (7,980 flits) in 7,732 cycles and 0 errors. Both match the RTL run of the same test | `make gls_test` | a9651db |
+| Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist, with 1,600 packets (7,817 flits) delivered in 6,529 cycles and 0 errors, and `clos2x2` `random` seed 1 on the Clos netlist, with 1,600 packets (7,980 flits) in 7,732 cycles and 0 errors. Both match the RTL run of the same test | `make gls_test` | b8810f7 |
 
 ## Known issues
 
@@ -146,9 +146,6 @@ below gives its reason, and the sign-off notes give the runs behind it.
 - The radix-64 runs and the `make synth` figures predate several RTL
   changes (sign-off notes, Acceptance runs at radix 64).
   They will be measured again on the release tree.
-- The gate-level checks ran on the netlists of commit a9651db, before the
-  ingress checks moved to the rx register and before port reset ended the tx
-  session, so the ingress and output RTL has changed since.
 - The radix-64 bad-neighbor figures come from commit 9981e1c rather than
   966075e, because the testbench of 966075e took down one port's link at a
   time and reached only about 1 packet in 780 in the link-down class.

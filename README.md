@@ -214,7 +214,8 @@ below gives its reason, and the sign-off notes give the runs behind it.
   directed stuck-output tests and by the switch and output testbench.
 - The radix-16 seed sweep ran on the tree just before the output watchdog
   change and has not run with it. The radix-4 and unit sweeps of commit
-  a9651db did not reach seed 50 for every test (sign-off notes, Test runs).
+  a9651db predate the ingress and tx session changes and did not reach seed
+  50 for every test (sign-off notes, Test runs).
 - `wdog_neighbor` fails its own 1% rate check at seed 20 of the dragonfly
   build (not a listed seed), because its reference sink returns credits at
   once and the credit loop alone moves the rate by about 1%. No drain is

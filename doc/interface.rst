@@ -98,7 +98,11 @@ defined in ``okr_pkg``.
      - logic
      - Level interrupt
 
-Every output is driven from a register.
+Every output is driven from a register. The link ports leave a fifth of the
+2.5 ns cycle to the link layer in each direction, and the APB port and
+``irq_o`` two fifths. Hold at every input assumes that data changes no earlier
+than 100 ps after the clock edge at the pin (80 ps of the sender's clock-tree
+delay and 20 ps clock-to-output). ``rst_ni`` is asynchronous.
 
 Packets
 -------
@@ -134,8 +138,8 @@ The header fields sit in the low 32 bits of the first flit:
 
 The header check is a CRC-8 with polynomial x^8 + x^2 + x + 1 (0x07), initial
 value zero, no reflection and no final inversion. Bits 23 down to 0 are shifted
-in, bit 23 first. Bits 255 to 32 of the header flit and every payload flit are
-carried unchanged.
+in, bit 23 first. The header flit and every payload flit are carried
+unchanged.
 
 The destination is split by the global ``ROUTE_CTRL`` fields ``term_bits`` and
 ``switch_bits``:
@@ -223,21 +227,21 @@ goes back to the shared pool. The upstream is expected to keep the same
 accounting, so its view agrees with the buffer exactly. On the tx side the
 reserve and shared sizes are per-port registers with reset values 9 and 184.
 
-A session starts when ``link_up_i`` is seen high while ``ready_o`` is high, and
-ends when ``link_up_i`` falls or port reset is set. The link layer must bring
-a link up only while both ends are ready, and take it down when either end
-drops ready. A new session also needs ``link_up_i`` to have been low in at
-least one cycle since the previous session ended. A link-down meets this
-already, but after a session that port reset ended, the link layer must take
-``link_up_i`` low for at least one cycle before the port can start another.
-The tx keeps the same rule. Port reset ends its session in the first cycle
-of port reset, so ``STATUS`` bit 2 is low from the next cycle, while after a
-link-down it falls two cycles after ``link_up_i``. Until a new session
-starts, the tx behaves as with the link down, even while ``link_up_i`` stays
-high. It sends nothing, ignores returns and runs the watchdog as outside a
-session. The tx does not wait for ``ready_o``, so a link that the link layer
-takes down and up again within port reset starts the tx session in the first
-cycle after port reset, and the rx session when ``ready_o`` is high.
+An rx session starts with the first cycle u in which ``link_up_i`` is high and
+``ready_o`` is high in cycle u + 1. A session ends when ``link_up_i`` falls or
+port reset is set. The link layer must bring a link up only while both ends are
+ready, and take it down when either end drops ready. It may take ``link_up_i``
+low any number of cycles after ``ready_o`` falls, and no new session starts
+until ``link_up_i`` has been low in at least one cycle since the previous
+session ended. A link-down meets this already, but after a session that port
+reset ended, the link layer must take ``link_up_i`` low for at least one cycle
+before the port can start another. The tx keeps the same rule. Port reset ends
+its session in the first cycle of port reset, so ``STATUS`` bit 2 is low from
+the next cycle, while after a link-down it falls two cycles after
+``link_up_i``. Until a new session starts, the tx behaves as with the link
+down, even while ``link_up_i`` stays high. It sends nothing, ignores returns
+and runs the watchdog as outside a session. The tx does not wait for
+``ready_o``.
 
 ``ready_o`` rises when the router is out of reset, the port is not in port
 reset, and no packet that the tx began to discard in port reset is still in
@@ -289,7 +293,8 @@ Within a session the credits are exact:
   is freed or, for a flit that is dropped, when it is dropped.
 * A flit that finds no reserved or shared slot for its VC is an overrun. It is
   dropped and not credited. A flit sent before its credit was advertised is an
-  overrun in the same way.
+  overrun in the same way. A credit can be used from the cycle in which it is
+  at ``rx_credit_o``.
 * Credits are returned as (VC, count) pairs, at most one per cycle, with a
   count of 1 to 15. Credits pending for several VCs are sent round robin.
 
@@ -464,7 +469,9 @@ still credited unless they are overruns.
      - ``dest`` is above ``DEST_LIMIT``
    * - framing
      - 7
-     - Flits without ``first`` on a VC with no open packet, one count per run
+     - Flits without ``first`` on a VC with no open packet, one count per run.
+       A run ends at the next first flit on that VC or at the end of the
+       session
    * - link down
      - 8
      - A packet is open when its session ends
@@ -485,11 +492,12 @@ When one flit shows several faults, the header's order is poison, header
 check, bad VC, destination range, overrun, and a payload flit's order is
 overlength, poison, overrun. A fault found at ingress takes precedence over a
 cause from the route unit, which is counted only for a packet that reached
-its tail intact.
+its tail intact. Only a header that passes the ingress checks is looked up.
 
 A first flit on a VC that is discarding the rest of a bad packet ends the
 discard and starts a new packet, which gets every check. After an open-packet
-timeout the VC discards until the next first flit, without further counts.
+timeout the VC discards up to the packet's last flit or the next first flit,
+without further counts.
 The timeout counts from the last flit on the open packet's VC at
 ``rx_flit_i``. If that flit came in cycle ``f``, a flit on the VC in cycle
 ``f + OPEN_TIMEOUT`` still continues the packet, and a flit in any later cycle
@@ -629,7 +637,11 @@ have taken effect.
 Read-write registers honour ``pstrb_i``. Registers marked "RO, write clears"
 (the counters and ``LOG_LOST``) are 32 bits and saturate at the maximum, and
 any write without an error clears them, whatever ``pstrb_i``. Reset values not
-listed are zero.
+listed are zero. Bits outside the named fields ignore writes and read as zero.
+
+A per-port read returns the register as it stood in the cycle three cycles
+before its ``pready_o``, and a global read as it stood in the cycle before its
+``pready_o``.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -658,6 +670,7 @@ Global registers
      - RW
      - 0
      - [0] active table bank. Writing the other value commits the shadow bank
+       (see Requests that meet for the lookups it applies to)
    * - 0x00C
      - ``ROUTE_CTRL``
      - RW
@@ -725,6 +738,10 @@ Global registers
        0 terminal or down, 1 local, 2 global, 3 up. The bits of ports at or
        above ``NumPorts`` read as zero
 
+The route configuration (``ROLES``, ``ROUTE_CTRL``, ``COORD`` and ``DF_BIAS``)
+is read live by every lookup, so software changes it only while traffic is
+stopped. ``TABLE_BANK`` is the exception, because a lookup samples it once.
+
 Per-port registers
 ~~~~~~~~~~~~~~~~~~
 
@@ -752,7 +769,8 @@ Port p's registers start at 0x10000 + 0x100 p.
      - ``DS_CREDITS``
      - RW
      - 0x00B80009
-     - [7:0] downstream reserve per VC, [24:16] downstream shared pool
+     - [7:0] downstream reserve per VC, [24:16] downstream shared pool.
+       Reserve plus shared pool must be at least 9
    * - 0x0C
      - ``WDOG_TIMEOUT``
      - RW
@@ -787,7 +805,7 @@ Port p's registers start at 0x10000 + 0x100 p.
      - ``TX_CREDIT_STATUS``
      - RO
      - 0
-     - [8:0] downstream credits in use, [16] tx busy (the column buffers hold
+     - [8:0] downstream credits in use, saturating at 511, [16] tx busy (the column buffers hold
        flits, or a discard begun in port reset is under way)
    * - 0x40 + 4n
      - ``COUNT_CAUSE[n]``
@@ -881,14 +899,14 @@ window as a sum of independent draws. A measured count must lie within
 ``4 * sqrt(P)`` packets of ``P`` (31.6 packets at radix 64 over 20,000
 cycles).
 
-Each (input, VC) stream also keeps moving. A packet is ready once its tail has
+Each stream (the packets of one input on one input VC) also keeps moving. A packet is ready once its tail has
 arrived and the packet before it in its stream has sent its header at the
 output. It then sends its header within
 
   ``L * 9 * NumRows * (a + n + 10) + G + 24`` cycles,
 
-where ``a`` is the number of packets of the other inputs of its row on its VC
-that are older than it and still in the router when it becomes ready, ``L`` is
+where ``a`` is the number of packets of the other inputs of its row on its
+output VC that are older than it and still in the router when it becomes ready, ``L`` is
 the link turn of 8 cycles (``NumVcs`` in the dragonfly build, and twice the sum
 of the unit quanta in the Clos build), ``G`` is the subswitch grant bound of
 the microarchitecture notes and 24 cycles is the zero-load latency budget.
@@ -919,7 +937,9 @@ Requests that meet
   first stage, and reads that bank to the end. After a commit every table
   access waits 16 cycles, so no write can reach a bank that a lookup still
   reads. A lookup that starts in the cycle the commit takes effect uses the
-  new bank.
+  new bank. A header that reaches ``rx_flit_i`` in or before the cycle of the
+  ``TABLE_BANK`` write's ``pready_o`` is looked up in the old bank, and a later
+  one in the new bank.
 * Table write and read of the same entry. APB has one access in flight, so
   the two never overlap.
 * Counter increment and clear in the same cycle. The clear wins, and that

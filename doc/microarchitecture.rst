@@ -285,9 +285,8 @@ draws two up ports from the LFSR and takes the second only if it is strictly
 less congested.
 
 The route configuration (roles, field widths, coordinates, bias and the
-adaptivity bit) is read live by the pipeline. Software changes it only while
-traffic is stopped. The table bank is the exception, since a lookup samples
-it once.
+adaptivity bit) is read live by the pipeline, and the table bank is sampled
+once per lookup.
 
 The dragonfly VC order is local0 < global0 < local1 < global1 < local2. It has
 no cycle as long as a packet never takes two local hops at one level, so the

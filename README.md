@@ -138,6 +138,9 @@ what they left out is in the sign-off notes.
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (562,705 and 561,325 cells, with 128 RAM macros each) | `make gls_reset` | b8810f7 |
 | Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist, with 1,600 packets (7,817 flits) delivered in 6,529 cycles and 0 errors, and `clos2x2` `random` seed 1 on the Clos netlist, with 1,600 packets (7,980 flits) in 7,732 cycles and 0 errors. Both match the RTL run of the same test | `make gls_test` | b8810f7 |
 
+Layout slacks are at zero clock uncertainty, ideal input transitions and no
+output load.
+
 ## Known issues
 
 No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`. Each issue
@@ -187,11 +190,10 @@ below gives its reason, and the sign-off notes give the runs behind it.
   neither discarded nor counted, so a bad neighbor can move packets between
   message classes. Whether the mismatch should be a bad-VC fault is open.
   No test sends such a packet.
-- The interface notes do not say in which cycle a register read samples,
-  so `drain_end` checks only `STATUS` reads that lie wholly before or after a
-  stated drain edge, which pins an edge to about one read (about 7 cycles),
-  and `port_reset_tail` assumes that a read samples no earlier than its
-  setup cycle.
+- `drain_end` checks only `STATUS` reads that lie wholly before or after a
+  stated drain edge, which pins an edge to about one read (about 7 cycles).
+  It does not yet use the read sample cycle that the interface notes
+  (Registers) now state.
 - `make ci` has not been timed on a 2-core machine, and two switch and output
   testbench compiles beside a layout can run a 24 GB machine out of memory
   (sign-off notes, Test runs).
@@ -234,8 +236,8 @@ below gives its reason, and the sign-off notes give the runs behind it.
   minimum input delays, not the 80 ps now in the SDC.
 - The layout partition comes from a synthesis of the radix-16 tile run by
   hand outside a make target.
-- The `make synth` figures have no wire delays or clock uncertainty, so
-  layout will take some of the margin.
+- The `make synth` figures have no wire delays, and neither they nor the
+  layout slacks allow for clock uncertainty, input transitions or output load.
 - The tile is far larger than the architecture's estimate of about 30,000
   cells for a radix-16 tile (sign-off notes, Synthesis).
 - Verilator `-Wall` runs on the radix-64 tile and the radix-4 router rather

@@ -648,16 +648,16 @@ needs ``link_up_i`` low for a cycle can be seen.
        the commit every input sends to every terminal, and each packet must
        reach the new port or count as an unknown destination
 
-The interface notes do not say in which cycle a register read samples. So
-``drain_end`` polls ``STATUS`` and checks only reads whose access, from setup
-to ``pready_o``, ends before the stated cycle or starts after it. A read that
-spans the stated cycle is not checked, and the test fails unless a checked
-read lies within 32 cycles on each side. A read takes about 7 cycles at radix
-4, so these checks find a drain that starts or ends more than about one read
-away from its stated cycle, and not a shift of a cycle or two. The
-``STATUS`` reads of ``session_restart`` are made while nothing at the port
-changes. ``drain_end`` also takes the list of events that end a drain as
-complete, so it expects the drain to hold while the link is down.
+A per-port read samples its register three cycles before its ``pready_o``
+(interface notes, Registers), so ``drain_end`` knows the sample cycle of every
+``STATUS`` read and checks each one against the stated entry and end cycles.
+The reads run back to back across each edge, and one of them is held back so
+that it samples either the edge's cycle or the cycle before it. Of the two
+entries one is sampled each way, and so are the two ends, so a drain that
+starts or ends a single cycle early or late fails. The ``STATUS`` reads of
+``session_restart`` are made while nothing at the port changes. ``drain_end``
+also takes the list of events that end a drain as complete, so it expects the
+drain to hold while the link is down.
 
 Acceptance runs
 ---------------

@@ -228,6 +228,7 @@ module tb_router #(
   // finds them as soon as its access returns.
   longint unsigned apb_setup_at;
   longint unsigned apb_done_at;
+  localparam int unsigned PortReadLag = 3;  // a per-port read samples this long before pready_o
 
   always @(negedge clk) begin
     if (psel && !penable) apb_setup_at <= cycle;

@@ -549,61 +549,71 @@
     // The sink of one output stops between two flits of a stream, so the timer of VC 0 runs
     // from that last return. The VC must enter drain WDOG_TIMEOUT + 2 cycles after it, leave
     // two cycles after a single return in drain, enter again WDOG_TIMEOUT + 2 cycles after that
-    // return, and leave two cycles after the first cycle of the next session. The interface
-    // does not say in which cycle a read samples, so STATUS is checked only by reads that lie
-    // wholly before or wholly after the stated cycle.
+    // return, and leave two cycles after the first cycle of the next session. STATUS is read
+    // back to back across each edge and every read is checked at its sample cycle. One read
+    // per edge is held back so that it samples the edge's cycle or the cycle before.
     longint unsigned poll_setup[$];
-    longint unsigned poll_done[$];
+    longint unsigned poll_sample[$];
     bit [7:0]        poll_drain[$];
 
-    task poll_drain_bits(int unsigned port, longint unsigned stop_after);
+    task poll_drain_bits(int unsigned port, longint unsigned aim, longint unsigned stop_after);
       bit [31:0] data;
       int unsigned reads;
+      longint unsigned span;
+      longint unsigned next_sample;
+      bit aimed;
       reads = 0;
+      span = 0;
+      aimed = 1'b0;
       do begin
+        @(negedge clk);
+
+        // A read issued now would sample span - PortReadLag + 1 cycles on. Hold it back if the
+        // one after it would sample past the aim.
+        next_sample = cycle + 1 + span - PortReadLag;
+        if (reads != 0 && !aimed && next_sample <= aim && aim < next_sample + span + 2) begin
+          repeat (aim - next_sample) @(negedge clk);
+        end
         apb_read(port_addr(port, OffStatus), data);
+        span = apb_done_at - apb_setup_at;
         poll_setup.push_back(apb_setup_at);
-        poll_done.push_back(apb_done_at);
+        poll_sample.push_back(apb_done_at - PortReadLag);
         poll_drain.push_back(data[15:8]);
+        if (apb_done_at - PortReadLag == aim) aimed = 1'b1;
         reads++;
       end while (apb_setup_at <= stop_after && reads < 20000);
     endtask
 
-    function void check_drain_reads(int unsigned port, longint unsigned stated, bit [7:0] expect_before,
-                                    bit [7:0] expect_after, string what);
+    // Drain shows from the stated cycle on, so a read that samples the cycle before still
+    // shows the old value
+    function void check_drain_reads(int unsigned port, longint unsigned stated, longint unsigned aim,
+                                    bit [7:0] expect_before, bit [7:0] expect_after, string what);
       int unsigned early;
       int unsigned late;
-      longint unsigned early_last;
-      longint unsigned late_first;
+      bit hit;
       early = 0;
       late = 0;
-      early_last = 0;
-      late_first = '1;
-      foreach (poll_done[i]) begin
-        if (poll_done[i] < stated) begin
-          early++;
-          if (poll_done[i] > early_last) early_last = poll_done[i];
-          if (poll_drain[i] != expect_before)
-            dv_error($sformatf("port %0d %s: STATUS read in cycles %0d to %0d shows drain 0x%02h, expected 0x%02h before cycle %0d",
-                               port, what, poll_setup[i], poll_done[i], poll_drain[i], expect_before, stated));
-        end else if (poll_setup[i] > stated) begin
-          late++;
-          if (poll_setup[i] < late_first) late_first = poll_setup[i];
-          if (poll_drain[i] != expect_after)
-            dv_error($sformatf("port %0d %s: STATUS read in cycles %0d to %0d shows drain 0x%02h, expected 0x%02h after cycle %0d",
-                               port, what, poll_setup[i], poll_done[i], poll_drain[i], expect_after, stated));
-        end
+      hit = 1'b0;
+      foreach (poll_sample[i]) begin
+        bit [7:0] expected;
+        expected = poll_sample[i] < stated ? expect_before : expect_after;
+        if (poll_sample[i] < stated) early++;
+        else late++;
+        if (poll_sample[i] == aim) hit = 1'b1;
+        if (poll_drain[i] != expected)
+          dv_error($sformatf("port %0d %s: STATUS sampled in cycle %0d shows drain 0x%02h, expected 0x%02h with the edge in cycle %0d",
+                             port, what, poll_sample[i], poll_drain[i], expected, stated));
       end
-      if (early == 0 || late == 0 || stated - early_last > 32 || late_first - stated > 32)
-        dv_error($sformatf("testbench: %s, %0d reads before cycle %0d and %0d after, nearest %0d and %0d",
-                           what, early, stated, late, early_last, late_first));
-      metrics.push_back($sformatf("METRIC %s drain_end %s port=%0d cycle=%0d reads_before=%0d reads_after=%0d last_before=%0d first_after=%0d",
-                                  cfg.name(), what, port, stated, early, late, early_last, late_first));
+      if (!hit || early == 0 || late == 0)
+        dv_error($sformatf("testbench: %s, no STATUS read sampled cycle %0d, %0d reads before cycle %0d and %0d from it",
+                           what, aim, early, stated, late));
+      metrics.push_back($sformatf("METRIC %s drain_end %s port=%0d cycle=%0d aimed_at=%0d reads_before=%0d reads_from=%0d",
+                                  cfg.name(), what, port, stated, longint'(aim) - longint'(stated), early, late));
     endfunction
 
     function void clear_polls();
       poll_setup.delete();
-      poll_done.delete();
+      poll_sample.delete();
       poll_drain.delete();
     endfunction
 
@@ -660,6 +670,8 @@
       longint unsigned up_req;
       longint unsigned down_at;
       longint unsigned up_at;
+      bit entry_before;
+      bit end_before;
       pin_sample_t sample;
       build_env(1'b0);
       stuck = rng.below(NumPorts);
@@ -670,6 +682,11 @@
       bring_up();
       clean_test = 1'b0;
       trace_start();
+
+      // Of the two entries and the two ends, one of each is read in the cycle before its edge
+      // and the other in the cycle of the edge
+      entry_before = rng.chance(50);
+      end_before = rng.chance(50);
 
       // Entry after the last return
       sb.mark_stuck(stuck);
@@ -685,8 +702,8 @@
       if (sink_held(stuck) + int'(MaxPktFlits) <= int'(VcReserve + SharedSlots))
         dv_error($sformatf("testbench: output %0d took only %0d downstream credits before its timeout",
                            stuck, sink_held(stuck)));
-      poll_drain_bits(stuck, entry + 24);
-      check_drain_reads(stuck, entry, 8'h00, 8'h01, "entry");
+      poll_drain_bits(stuck, entry - entry_before, entry + 24);
+      check_drain_reads(stuck, entry, entry - entry_before, 8'h00, 8'h01, "entry");
       clear_polls();
       settle_drain(stuck, "after the drain entry");
       drained = sb.expect_counts.cause[stuck][CauseDrain];
@@ -699,41 +716,43 @@
       return_at = cycle + rng.range(60, 140);
       tx_agents[stuck].single_vc = 0;
       tx_agents[stuck].single_at = return_at;
-      poll_drain_bits(stuck, return_at + 2 + 24);
+      poll_drain_bits(stuck, return_at + 2 - end_before, return_at + 2 + 24);
       sample = sample_at(stuck, return_at);
       if (!sample.tx_credit.valid || sample.tx_credit.vc != 0 || sample.tx_credit.count != 1 ||
           tx_returns(stuck, stop_at + 1, return_at) != 1)
         dv_error($sformatf("testbench: output %0d did not get its single return in cycle %0d", stuck, return_at));
-      check_drain_reads(stuck, return_at + 2, 8'h01, 8'h00, "end on a return");
+      check_drain_reads(stuck, return_at + 2, return_at + 2 - end_before, 8'h01, 8'h00, "end on a return");
       clear_polls();
       entry = return_at + timeout + 2;
       wait_until(entry - 40 + rng.below(8));
-      poll_drain_bits(stuck, entry + 24);
+      poll_drain_bits(stuck, entry - !entry_before, entry + 24);
       if (tx_returns(stuck, return_at + 1, entry + 24) != 0)
         dv_error($sformatf("testbench: output %0d got a return after cycle %0d", stuck, return_at));
-      check_drain_reads(stuck, entry, 8'h00, 8'h01, "entry after the return");
+      check_drain_reads(stuck, entry, entry - !entry_before, 8'h00, 8'h01, "entry after the return");
       clear_polls();
       settle_drain(stuck, "after the second drain entry");
 
-      // End at the next link-up, the link going down in drain
+      // End at the next link-up, the link going down in drain. The link layer sees want_up in
+      // the cycle it is set and raises link_up_i in the next, since ready_o is long back.
       down_req = cycle;
       up_req = cycle + rng.range(40, 80);
       rx_agents[stuck].want_up = 1'b0;
       fork
         begin
-          wait_until(up_req);
+          while (cycle < up_req) @(negedge clk);
           rx_agents[stuck].want_up = 1'b1;
         end
       join_none
-      poll_drain_bits(stuck, up_req + 40);
+      poll_drain_bits(stuck, up_req + 1 + 2 - !end_before, up_req + 40);
       down_at = link_edge(stuck, down_req, 1'b0);
       up_at = link_edge(stuck, down_at, 1'b1);
-      if (down_at == 0 || up_at == 0)
-        dv_error($sformatf("testbench: output %0d did not go down and up", stuck));
+      if (down_at == 0 || up_at != up_req + 1)
+        dv_error($sformatf("testbench: output %0d went down in cycle %0d and up in cycle %0d, expected up in cycle %0d",
+                           stuck, down_at, up_at, up_req + 1));
       down_reads = 0;
-      foreach (poll_setup[i]) if (poll_setup[i] >= down_at && poll_done[i] < up_at) down_reads++;
+      foreach (poll_setup[i]) if (poll_setup[i] >= down_at && poll_sample[i] < up_at) down_reads++;
       if (down_reads == 0) dv_error("testbench: no STATUS read while the link was down");
-      check_drain_reads(stuck, up_at + 2, 8'h01, 8'h00, "end at link-up");
+      check_drain_reads(stuck, up_at + 2, up_req + 1 + 2 - !end_before, 8'h01, 8'h00, "end at link-up");
       clear_polls();
 
       // Nothing waits and no credit is taken, so the timer does not run

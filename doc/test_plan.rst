@@ -292,13 +292,18 @@ on seed 1.
        it. In the dragonfly build the output is a local port and one input of
        that row a global port, so that the packets take six VCs. Port reset
        is set and cleared a little later in each round (by half the number of
-       VCs per round), while ``TX_CREDIT_STATUS`` is read back to back.
-       Nothing else is bound for the output, so in a round where every packet
-       is discarded a busy tx means a discard still running to its tail.
-       ``ready_o`` must then be low at the start of every read that shows the
-       tx busy, ``STATUS`` read before such a read must show no ready and no
-       session, and ``ready_o`` must rise within 64 cycles (a testbench
-       bound) of the first read that shows the tx idle. In every round each
+       VCs per round), while ``TX_CREDIT_STATUS`` is read back to back and
+       ``ready_o`` is watched at the pin in every cycle. Nothing else is bound
+       for the output, so in a round where every packet is discarded a busy tx
+       means a discard still running to its tail. ``ready_o`` must then be low
+       in the sample cycle of every read that shows the tx busy, no read may
+       show the tx busy after one that showed it idle, ``STATUS`` sampled
+       before a busy read must show no ready and no session, and ``ready_o``
+       must rise within 64 cycles (a testbench bound) of the first idle
+       sample. The reads of a round keep one phase, picked from the previous
+       round's rise, so that across the rounds they sample every cycle of a
+       read period (8 cycles) around the rise of ``ready_o``. The test fails
+       if a cycle is missed. In every round each
        packet is discarded whole or sent whole after the release, the
        discards equal the rise of ``COUNT_CAUSE[17]``, which must not rise
        after ``ready_o``, and each stream then carries its next packet. The

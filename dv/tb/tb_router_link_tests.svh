@@ -170,20 +170,22 @@
     // packet per output VC waits at the head of one column buffer of the victim's output, its
     // tail one buffer behind. Port reset discards all of them at once and is cleared a little
     // later in each round, so that in some rounds the clear comes while those discards still
-    // run to their tails. Nothing else is bound for the output, so TX_CREDIT_STATUS shows the tx busy
-    // exactly until the last tail is gone, and ready_o must be low at the start of every read
-    // that shows it busy. The port may then come back, and each stream carries its next
-    // packet whole.
+    // run to their tails. Nothing else is bound for the output, so TX_CREDIT_STATUS shows the
+    // tx busy exactly until the last tail is gone, and ready_o must be low in the sample cycle
+    // of every read that shows it busy. The reads are placed at a new phase in each round, so
+    // that across the rounds they sample every cycle of a read period around ready_o's rise.
+    // The port may then come back, and each stream carries its next packet whole.
     localparam int unsigned TailRounds = 10;
-    localparam int unsigned TailReadyBound = 64;  // testbench bound, last busy read to ready_o
+    localparam int unsigned TailReadyBound = 64;  // testbench bound, first idle sample to ready_o
 
     typedef struct {
-      longint unsigned start;
-      longint unsigned finish;
-      bit              ready_at_start;
+      longint unsigned sample;
       bit              busy;
+      bit              ready;  // ready_o in the sample cycle
     } busy_poll_t;
 
+    bit              ready_log[longint unsigned];  // ready_o of the victim by cycle
+    bit              ready_watch_on;
     longint unsigned ready_rise;
 
     // No credit leaves the port from the write that sets port reset to the next link-up
@@ -199,11 +201,14 @@
       end
     endtask
 
-    task watch_ready_rise(int unsigned port);
+    task watch_ready(int unsigned port);
       ready_rise = 0;
-      @(negedge clk);
-      while (!ready[port]) @(negedge clk);
-      ready_rise = cycle;
+      ready_log.delete();
+      while (ready_watch_on) begin
+        @(negedge clk);
+        ready_log[cycle] = ready[port];
+        if (ready[port] && ready_rise == 0) ready_rise = cycle;
+      end
     endtask
 
     // One (input, input VC) of the source row per output VC that a packet to the victim can take
@@ -241,7 +246,14 @@
       int unsigned held_rounds;
       int unsigned late_rounds;
       int unsigned polls_busy_total;
+      int unsigned span;
+      int unsigned period;
+      bit covered[$];  // sample phase against ready_o's rise, by cycle of the read period
+      longint rise_offset;  // ready_o's rise after the first cycle of port reset, last round
+      longint busy_latest;  // latest busy sample and earliest idle one, against the rise
+      longint idle_earliest;
       bit [31:0] count_final;
+      bit [31:0] data_first;
       build_env(1'b0);
       victim = rng.below(NumPorts);
       cfg.wdog_timeout[victim] = 0;  // no drain, so only port reset discards
@@ -265,6 +277,17 @@
       held_rounds = 0;
       late_rounds = 0;
       polls_busy_total = 0;
+      rise_offset = -1;
+      busy_latest = -1_000_000;
+      idle_earliest = 1_000_000;
+
+      // Reads of the victim's registers take span cycles from setup to pready_o and follow
+      // each other every period cycles
+      apb_read(port_addr(victim, OffTxCreditStatus), data_first);
+      span = int'(apb_done_at - apb_setup_at);
+      period = span + 2;
+      covered.delete();
+      for (int i = 0; i < int'(period); i++) covered.push_back(1'b0);
 
       for (int round = 0; round < int'(TailRounds); round++) begin
         okr_packet fill[$];
@@ -278,7 +301,11 @@
         int unsigned streams_after;
         int unsigned settled;
         int unsigned busy_polls;
+        int unsigned phase;
+        int unsigned residue;
+        longint unsigned reset_first;
         longint unsigned clear_done;
+        longint unsigned status_sample;
         longint unsigned last_busy;
         longint unsigned first_idle;
         bit [31:0] count_before;
@@ -287,6 +314,7 @@
         bit [31:0] status;
         bit count_read;
         bit all_discarded;
+        bit idle_seen;
         count_before = count_final;
 
         // The downstream's advertisement is paid, then it stops and 9-flit packets take every
@@ -326,49 +354,74 @@
           if (backlog[i].started) dv_error($sformatf("round %0d: %s started without credits", round, backlog[i].describe()));
         end
 
-        // Port reset, cleared after a delay that walks across the discards
+        // Port reset, cleared after a delay that walks across the discards. The first cycle of
+        // port reset is two cycles before the set's pready_o.
         rx_agents[victim].ready_may_fall = 1'b1;
         apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h01});
+        reset_first = apb_done_at - 2;
         rx_agents[victim].want_up = 1'b0;
+        ready_watch_on = 1'b1;
         fork
           watch_credits_until_up(victim);
+          watch_ready(victim);
         join_none
         delay = round * tail_vcs.size() / 2 + rng.below(2);
         wait_cycles(delay);
         apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h00});
         clear_done = cycle;
-        fork
-          watch_ready_rise(victim);
-        join_none
         tx_agents[victim].policy = CreditImmediate;
         rx_agents[victim].want_up = 1'b1;
 
-        // The port stays down while the tx is busy. A read that begins with ready_o high must
-        // not show it busy unless a packet waits for the next session. STATUS is read once,
-        // between the first two reads.
+        // Every read samples a cycle at the round's phase from the first cycle of port reset.
+        // The phase is picked from the rise of the round before, so that the reads of this
+        // round fall on a cycle of the read period around the rise that no round has sampled.
+        phase = 0;
+        if (rise_offset >= 0) begin
+          int unsigned wanted;
+          wanted = 0;
+          while (wanted < period && covered[wanted]) wanted++;
+          if (wanted == period) wanted = rng.below(period);
+          phase = int'((longint'(wanted) + rise_offset) % longint'(period));
+        end
+
+        // The tx is read back to back until it shows idle from ready_o's rise on. STATUS is read
+        // once, between the first two reads.
         count_read = 1'b0;
         status = '0;
+        status_sample = 0;
         do begin
           busy_poll_t poll;
-          if (polls.size() == 1) apb_read(port_addr(victim, OffStatus), status);
+          longint unsigned next_sample;
+          if (polls.size() == 1) begin
+            apb_read(port_addr(victim, OffStatus), status);
+            status_sample = apb_done_at - PortReadLag;
+          end
           if (ready[victim] && !count_read) begin
             apb_read(port_addr(victim, OffCountCause + 4 * CauseTxPortReset), count_at_ready);
             count_read = 1'b1;
           end
-          poll.start = cycle;
-          poll.ready_at_start = ready[victim];
+          @(negedge clk);
+          next_sample = cycle + 1 + span - PortReadLag;
+          repeat ((longint'(phase) + period - (next_sample - reset_first) % period) % period) @(negedge clk);
           apb_read(port_addr(victim, OffTxCreditStatus), data);
-          poll.finish = cycle;
+          poll.sample = apb_done_at - PortReadLag;
           poll.busy = data[16];
+          if (!ready_log.exists(poll.sample)) begin
+            dv_error($sformatf("testbench: ready_o not watched in cycle %0d", poll.sample));
+            poll.ready = 1'b0;
+          end else begin
+            poll.ready = ready_log[poll.sample];
+          end
+          if ((poll.sample - reset_first) % period != phase)
+            dv_error($sformatf("testbench: read sampled cycle %0d, off the phase %0d from cycle %0d",
+                               poll.sample, phase, reset_first));
           polls.push_back(poll);
-        end while (data[16] && cycle < clear_done + 20000);
-        if (data[16]) dv_error($sformatf("round %0d: port %0d tx still busy 20000 cycles after the clear", round, victim));
-        waited = 0;
-        while (ready_rise == 0 && waited < 20000) begin
-          @(posedge clk);
-          waited++;
-        end
-        if (ready_rise == 0) dv_error($sformatf("round %0d: port %0d ready_o not back after port reset", round, victim));
+        end while ((data[16] || ready_rise == 0 || polls[$].sample < ready_rise) &&
+                   cycle < clear_done + 20000);
+        if (data[16] || ready_rise == 0)
+          dv_error($sformatf("round %0d: port %0d tx busy %0d and ready_o %0d 20000 cycles after the clear",
+                             round, victim, data[16], ready[victim]));
+        ready_watch_on = 1'b0;
         if (!count_read) apb_read(port_addr(victim, OffCountCause + 4 * CauseTxPortReset), count_at_ready);
         wait_link(victim, 100);
         rx_agents[victim].ready_may_fall = 1'b0;
@@ -386,25 +439,35 @@
                              round, count_at_ready - count_before, count_final - count_before));
 
         // With every packet discarded, a busy tx means a discard still running, so ready_o
-        // must be low at the start of each busy read and rise once the tx is idle
+        // must be low in the sample cycle of each busy read, and the tx stays idle once idle
         all_discarded = discarded == backlog.size() - first;
         busy_polls = 0;
         last_busy = 0;
         first_idle = 0;
+        idle_seen = 1'b0;
         foreach (polls[i]) begin
           if (polls[i].busy) begin
             busy_polls++;
-            last_busy = polls[i].start;
+            last_busy = polls[i].sample;
           end else if (first_idle == 0) begin
-            first_idle = polls[i].finish;
+            first_idle = polls[i].sample;
           end
-          if (all_discarded && polls[i].busy && polls[i].ready_at_start)
-            dv_error($sformatf("round %0d: port %0d ready_o rose in cycle %0d, and a read from cycle %0d to %0d still shows a discard begun in port reset under way",
-                               round, victim, ready_rise, polls[i].start, polls[i].finish));
+          if (all_discarded && polls[i].busy && polls[i].ready)
+            dv_error($sformatf("round %0d: port %0d ready_o high in cycle %0d (risen in cycle %0d), where TX_CREDIT_STATUS shows a discard begun in port reset under way",
+                               round, victim, polls[i].sample, ready_rise));
+          if (all_discarded && polls[i].busy && idle_seen)
+            dv_error($sformatf("round %0d: port %0d TX_CREDIT_STATUS busy in cycle %0d after it showed the tx idle",
+                               round, victim, polls[i].sample));
+          if (!polls[i].busy) idle_seen = 1'b1;
+          if (all_discarded && polls[i].busy && longint'(polls[i].sample) - longint'(ready_rise) > busy_latest)
+            busy_latest = longint'(polls[i].sample) - longint'(ready_rise);
+          if (all_discarded && !polls[i].busy && busy_polls != 0 &&
+              longint'(polls[i].sample) - longint'(ready_rise) < idle_earliest)
+            idle_earliest = longint'(polls[i].sample) - longint'(ready_rise);
         end
-        if (all_discarded && polls.size() > 1 && polls[1].busy && status[2:0] != 3'b000)
-          dv_error($sformatf("round %0d: port %0d STATUS 0x%08h before a read that shows a discard under way",
-                             round, victim, status));
+        if (all_discarded && polls.size() > 1 && status_sample < last_busy && status[2:0] != 3'b000)
+          dv_error($sformatf("round %0d: port %0d STATUS 0x%08h sampled in cycle %0d, before a read that shows a discard under way",
+                             round, victim, status, status_sample));
         if (all_discarded && ready_rise > first_idle + TailReadyBound)
           dv_error($sformatf("round %0d: port %0d ready_o rose in cycle %0d, %0d cycles after the tx was seen idle",
                              round, victim, ready_rise, ready_rise - first_idle));
@@ -412,11 +475,16 @@
         else if (busy_polls != 0) mid_rounds++;
         else late_rounds++;
         if (all_discarded) polls_busy_total += busy_polls;
+
+        // The phase of this round's reads against the rise
+        residue = int'((longint'(polls[0].sample) - longint'(ready_rise) + 1000 * longint'(period)) % longint'(period));
+        if (all_discarded) covered[residue] = 1'b1;
+        rise_offset = longint'(ready_rise) - longint'(reset_first);
         metrics.push_back($sformatf(
-            "METRIC %s port_reset_tail round=%0d port=%0d delay=%0d discarded=%0d sent_after_clear=%0d busy_reads=%0d clear_to_ready=%0d last_busy_read_to_ready=%0d",
+            "METRIC %s port_reset_tail round=%0d port=%0d delay=%0d discarded=%0d sent_after_clear=%0d busy_reads=%0d clear_to_ready=%0d reset_to_ready=%0d last_busy_sample_to_ready=%0d rise_phase=%0d",
             cfg.name(), round, victim, delay, discarded, later, busy_polls,
-            longint'(ready_rise) - longint'(clear_done),
-            busy_polls != 0 ? longint'(ready_rise) - longint'(last_busy) : 0));
+            longint'(ready_rise) - longint'(clear_done), rise_offset,
+            busy_polls != 0 ? longint'(ready_rise) - longint'(last_busy) : 0, residue));
 
         // Each stream carries its next packet whole
         for (int i = int'(first); i < backlog.size(); i++) begin
@@ -428,11 +496,18 @@
         foreach (next[i]) wait_delivered(next[i], 5000, $sformatf("round %0d: packet after the discards", round));
       end
 
-      // The clear must have come, in some round, while a discard still ran to its tail
+      // The clear must have come, in some round, while a discard still ran to its tail, and the
+      // reads must have sampled every cycle of a read period around ready_o's rise
       metrics.push_back($sformatf(
-          "METRIC %s port_reset_tail rounds=%0d clear_inside_discard=%0d clear_after_discards=%0d packets_kept=%0d busy_reads_with_ready_low=%0d",
-          cfg.name(), TailRounds, mid_rounds, late_rounds, held_rounds, polls_busy_total));
+          "METRIC %s port_reset_tail rounds=%0d clear_inside_discard=%0d clear_after_discards=%0d packets_kept=%0d busy_reads_with_ready_low=%0d rise_phases=%p latest_busy_sample=%0d earliest_idle_sample=%0d",
+          cfg.name(), TailRounds, mid_rounds, late_rounds, held_rounds, polls_busy_total, covered,
+          busy_latest, idle_earliest));
       if (mid_rounds == 0) dv_error("port reset was never cleared while a discard ran to its tail");
+      foreach (covered[i]) begin
+        if (!covered[i])
+          dv_error($sformatf("testbench: no read sampled %0d cycles after ready_o's rise, modulo %0d, in a round where every packet was discarded",
+                             i, period));
+      end
 
       // Traffic both ways through the port, then the drain check
       traffic_stop = 1'b0;

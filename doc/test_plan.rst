@@ -310,18 +310,24 @@ on seed 1.
        clear must fall inside a discard in at least one round.
    * - ``link_loss``
      - radix 4 only
-     - The case of design review DR-1, six rounds. A port's link loses a
+     - The case of design review DR-1, nine rounds. A port's link loses a
        flit each way after its credit was taken. Toward the port it is a
        middle flit, whose upstream then holds the rest, or a tail lost in one
        of the last four cycles of the session. From the port it is a header,
        a payload flit or a tail, one tail again in the last four cycles, and
        each position comes up at least once. The
        link goes down within the open-packet timeout and comes back, and
-       full load follows on every port. The model settles the packet cut at
-       the rx as one link-down count with the flits that arrived, and the
+       full load follows on every port. In one round ``link_up_i`` falls
+       instead 1 to 4 cycles after a middle flit lost toward the port, while
+       the upstream still sends the rest and before its tail, and in two
+       rounds 1 to 4 cycles after a header or a payload flit lost from the
+       port, before that packet's tail has left. The model settles the packet
+       cut at the rx as one link-down count with the flits that arrived, the
        packet that left whole as counted in ``TX_PKTS`` and ``TX_FLITS`` but
-       never delivered, while the sink credits the rest of it as a receiver
-       credits what it drops. After the drain of each round every credit
+       never delivered, and the packet cut at the pins as one tx link-down
+       count with its flits that left in ``TX_FLITS``, while the sink credits
+       the rest of a packet that lost a flit as a receiver credits what it
+       drops. After the drain of each round every credit
        must be home on every VC at both ends of every link, and every
        port's ``BUF_STATUS``, ``TX_CREDIT_STATUS`` and counters must match
        the model. At the end, on one VC, 24 back-to-back 9-flit packets

@@ -566,7 +566,9 @@ package okr_bfm_pkg;
 
     // A flit lost inside the link never reaches this sink, so it is never credited. The rest
     // of its packet still arrives and is credited as a receiver credits what it drops: a
-    // payload without its header, or a packet with a hole, which is never delivered.
+    // payload without its header, or a packet with a hole, which is never delivered. The
+    // packet stays open at the router until its tail leaves, even with its header lost, so
+    // a link-down before then cuts it.
     function void link_lost(link_flit_t flit);
       int unsigned vc;
       int unsigned id;
@@ -574,6 +576,10 @@ package okr_bfm_pkg;
       id = flit.first ? flit.data[63:32] : flit.data[31:0];
       lost_ids[id] = 1'b1;
       if (flit.last && open[vc] && current_id[vc] == id) open[vc] = 1'b0;
+      if (!flit.last) begin
+        open[vc] = 1'b1;
+        current_id[vc] = id;
+      end
       sb.tx_link_loss(port, id, flit.last);
     endfunction
 

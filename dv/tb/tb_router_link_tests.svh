@@ -522,19 +522,26 @@
 
     // FLIT LOST INSIDE THE LINK
     // One port's link loses a flit in each direction after the sender took its credit. Toward
-    // the port it is a middle flit, whose upstream then holds the rest of the packet, or a tail
-    // in one of the last cycles of the session. From the port it is a header, a payload flit
-    // or a tail, the tail also in one of the last cycles of the session. The link goes down and
-    // comes back, and both ends must start the new session with every credit, so full load
-    // follows with nothing held back and every credit is home on every VC after each drain.
-    // At the end one VC carries back-to-back packets through the port as fast as before.
+    // the port it is a middle flit, whose upstream then holds the rest of the packet or goes on
+    // sending it until the link-down, or a tail in one of the last cycles of the session. From
+    // the port it is a header, a payload flit or a tail, the tail also in one of the last
+    // cycles of the session, or a header or payload flit whose packet the link-down then cuts
+    // at the pins. The link goes down and comes back, and both ends must start the new session
+    // with every credit, so full load follows with nothing held back and every credit is home
+    // on every VC after each drain. At the end one VC carries back-to-back packets through the
+    // port as fast as before.
     typedef enum int {
       LossMiddle,  // toward the port, the upstream holding the flit after it
       LossHeader,
       LossPayload,
       LossTail,
-      LossTailAtDown  // in one of the last four cycles of the session
+      LossTailAtDown,  // in one of the last four cycles of the session
+      LossMiddleCut,  // toward the port, the link down before the upstream sends the tail
+      LossHeaderCut,  // from the port, the link down before the tail leaves
+      LossPayloadCut
     } loss_e;
+
+    localparam int unsigned LossRounds = 9;
 
     localparam int unsigned LineRatePackets = 24;
 
@@ -609,6 +616,38 @@
       link_cut[port] = 1'b0;
     endtask
 
+    // The same for a packet that lost a flit from the port and is cut at the pins. Counts its
+    // flits that left after the lost one.
+    task cut_packet_after(int unsigned port, int unsigned id, int unsigned gap, output int unsigned left);
+      left = 0;
+      forever begin
+        if (cycle >= lose_cycle[port] + 1 + gap) break;
+        if (cycle > lose_cycle[port] && link_up[port] && tx_flit[port].valid &&
+            (tx_flit[port].first ? tx_flit[port].data[63:32] : tx_flit[port].data[31:0]) == id)
+          left++;
+        @(negedge clk);
+      end
+      link_cut[port] = 1'b1;
+      rx_agents[port].want_up = 1'b0;
+      @(negedge clk);
+      link_cut[port] = 1'b0;
+    endtask
+
+    // The link layer takes the link down gap cycles after the cycle of the last lost flit, so
+    // link_up_i falls a cycle later and every flit it sent before is in the session. Counts the
+    // flits of the packet that reached rx_flit_i after the lost one.
+    task drop_link_after(int unsigned port, int unsigned id, int unsigned gap, output int unsigned arrived);
+      arrived = 0;
+      forever begin
+        if (cycle > lose_cycle[port] && link_up[port] && rx_flit[port].valid &&
+            (rx_flit[port].first ? rx_flit[port].data[63:32] : rx_flit[port].data[31:0]) == id)
+          arrived++;
+        if (cycle >= lose_cycle[port] + gap) break;
+        @(negedge clk);
+      end
+      rx_agents[port].want_up = 1'b0;
+    endtask
+
     // Every port idle, every credit home at both ends of every link, every counter as modeled
     task check_idle(string what);
       lost_counted = 0;
@@ -637,8 +676,9 @@
       int unsigned rx_after;
       int unsigned tx_after;
       int unsigned flits;
-      loss_e in_cases[6];
-      loss_e out_cases[6];
+      int unsigned left_whole;
+      loss_e in_cases[LossRounds];
+      loss_e out_cases[LossRounds];
       build_env(1'b0);
       reset_router();
       configure_router();
@@ -652,20 +692,31 @@
       line_rate(port, out_port, source, vc, rx_before, tx_before);
 
       // Each loss in each direction at least once, at most one of them at the link-down
-      in_cases = '{LossMiddle, LossMiddle, LossMiddle, LossTailAtDown, LossTailAtDown, LossMiddle};
-      out_cases = '{LossHeader, LossPayload, LossTailAtDown, LossHeader, LossTail, LossPayload};
+      in_cases = '{LossMiddle, LossMiddle, LossMiddle, LossTailAtDown, LossTailAtDown, LossMiddle,
+                   LossMiddle, LossMiddle, LossMiddleCut};
+      out_cases = '{LossHeader, LossPayload, LossTailAtDown, LossHeader, LossTail, LossPayload,
+                    LossHeaderCut, LossPayloadCut, LossTail};
       if (rng.chance(50)) out_cases[3] = LossPayload;
       out_cases[5] = rng.chance(50) ? LossHeader : (rng.chance(50) ? LossPayload : LossTailAtDown);
+      out_cases[8] = rng.chance(50) ? LossTail : (rng.chance(50) ? LossHeader : LossPayload);
+      left_whole = 0;
 
-      for (int round = 0; round < 6; round++) begin
+      for (int round = 0; round < int'(LossRounds); round++) begin
         okr_packet from_port;
         okr_packet to_port;
         int unsigned in_index;
         int unsigned out_index;
         int unsigned gap;
+        int unsigned arrived;
+        int unsigned left;
         int unsigned waited;
+        bit out_whole;
+        bit out_cut;
         string what;
         what = $sformatf("link_loss round %0d", round);
+        out_whole = out_cases[round] inside {LossHeader, LossPayload, LossTail};
+        out_cut = out_cases[round] inside {LossHeaderCut, LossPayloadCut};
+        if (!out_cut) left_whole++;
 
         // Other ports only, so that nothing else crosses the port's link
         traffic_stop = 1'b0;
@@ -675,13 +726,25 @@
 
         from_port = uniform_packet(port, other_port(port), MaxPktFlits, 1'b0);
         to_port = uniform_packet(other_port(port), port, MaxPktFlits, 1'b0);
-        in_index = in_cases[round] == LossMiddle ? rng.range(1, MaxPktFlits - 2) : MaxPktFlits - 1;
+        // A cut comes before the tail of the packet that lost a flit, so the flits that follow
+        // the lost one before the link-down stop short of it
+        case (in_cases[round])
+          LossMiddle: in_index = rng.range(1, MaxPktFlits - 2);
+          LossMiddleCut: in_index = rng.range(1, MaxPktFlits - 3);
+          default: in_index = MaxPktFlits - 1;
+        endcase
         case (out_cases[round])
-          LossHeader: out_index = 0;
+          LossHeader, LossHeaderCut: out_index = 0;
           LossPayload: out_index = rng.range(1, MaxPktFlits - 2);
+          LossPayloadCut: out_index = rng.range(1, MaxPktFlits - 3);
           default: out_index = MaxPktFlits - 1;
         endcase
-        gap = rng.below(4);
+        if (in_cases[round] == LossMiddleCut)
+          gap = rng.below(MaxPktFlits - 2 - in_index < 4 ? MaxPktFlits - 2 - in_index : 4);
+        else if (out_cut) gap = rng.below(MaxPktFlits - 1 - out_index < 4 ? MaxPktFlits - 1 - out_index : 4);
+        else gap = rng.below(4);
+        arrived = 0;
+        left = 0;
 
         // A middle flit toward the port. The upstream holds the flit after it, so the packet is
         // still open at the link-down.
@@ -695,7 +758,7 @@
         end
 
         // A flit from the port with the link up until its packet has left
-        if (out_cases[round] != LossTailAtDown) begin
+        if (out_whole) begin
           lose_tx_data[port] = to_port.payload(out_index);
           lose_tx_armed[port] = 1'b1;
           send(to_port);
@@ -711,12 +774,27 @@
           send(from_port);
           wait_loss(port, 1'b0, lose_rx_hits[port], what);
           cut_link_after(port, gap);
+        end else if (in_cases[round] == LossMiddleCut) begin
+          lose_rx_data[port] = from_port.payload(in_index);
+          lose_rx_armed[port] = 1'b1;
+          send(from_port);
+          wait_loss(port, 1'b0, lose_rx_hits[port], what);
+          drop_link_after(port, from_port.id, gap, arrived);
+          if (from_port.sent)
+            dv_error($sformatf("testbench: %s, the tail of the packet that lost flit %0d toward the port was sent before the link-down",
+                               what, in_index));
         end else if (out_cases[round] == LossTailAtDown) begin
           lose_tx_data[port] = to_port.payload(out_index);
           lose_tx_armed[port] = 1'b1;
           send(to_port);
           wait_loss(port, 1'b1, lose_tx_hits[port], what);
           cut_link_after(port, gap);
+        end else if (out_cut) begin
+          lose_tx_data[port] = to_port.payload(out_index);
+          lose_tx_armed[port] = 1'b1;
+          send(to_port);
+          wait_loss(port, 1'b1, lose_tx_hits[port], what);
+          cut_packet_after(port, to_port.id, gap, left);
         end else begin
           wait_cycles(rng.range(2, 60));
           rx_agents[port].want_up = 1'b0;
@@ -730,16 +808,22 @@
         rx_agents[port].hold_position[from_port.in_vc] = 0;
         $display("tb_router: cycle %0d link down at port %0d, flit %0d lost toward it (%s) and flit %0d from it (%s)",
                  cycle, port, in_index, in_cases[round].name(), out_index, out_cases[round].name());
+        if (in_cases[round] == LossMiddleCut || out_cut)
+          metrics.push_back($sformatf("METRIC %s link_loss_cut round=%0d port=%0d case=%s flit=%0d gap=%0d flits_after_loss=%0d",
+                                      cfg.name(), round, port,
+                                      out_cut ? out_cases[round].name() : in_cases[round].name(),
+                                      out_cut ? out_index : in_index, gap, out_cut ? left : arrived));
 
         // The model's fate of both packets: the one cut at the rx counts once as link down at
-        // the port, the one that left whole counts in TX_PKTS and is never delivered
+        // the port with the flits that arrived. The one that left whole counts in TX_PKTS and
+        // is never delivered, and the one cut at the pins counts once as tx link down.
         if (from_port.pred.fate != FateDrop || from_port.pred.cause != CauseLinkDown ||
-            from_port.nflits != in_index)
+            from_port.nflits != in_index + arrived)
           dv_error($sformatf("%s: packet that lost flit %0d toward the port not cut with %0d flits: %s",
-                             what, in_index, in_index, from_port.describe()));
-        if (!to_port.tx_lost || !to_port.done || to_port.cut)
-          dv_error($sformatf("%s: packet that lost flit %0d from the port not settled as lost in the link: %s",
-                             what, out_index, to_port.describe()));
+                             what, in_index, in_index + arrived, from_port.describe()));
+        if (!to_port.tx_lost || !to_port.done || to_port.cut != out_cut)
+          dv_error($sformatf("%s: packet that lost flit %0d from the port not settled as lost in the link%s: %s",
+                             what, out_index, out_cut ? " and cut at the pins" : "", to_port.describe()));
 
         // Back up, then full load on every port, through the port as well
         wait_cycles(rng.range(5, 100));
@@ -764,9 +848,9 @@
       metrics.push_back($sformatf(
           "METRIC %s link_loss port=%0d vc=%0d flits=%0d rx_span_before=%0d rx_span_after=%0d tx_span_before=%0d tx_span_after=%0d lost_in_link_from_port=%0d",
           cfg.name(), port, vc, flits, rx_before, rx_after, tx_before, tx_after, sb.link_lost[port]));
-      if (sb.link_lost[port] != 6)
-        dv_error($sformatf("port %0d: %0d packets lost a flit in the link after leaving it, expected 6",
-                           port, sb.link_lost[port]));
+      if (sb.link_lost[port] != left_whole)
+        dv_error($sformatf("port %0d: %0d packets lost a flit in the link after leaving it whole, expected %0d",
+                           port, sb.link_lost[port], left_whole));
       if (rx_before != flits || rx_after != flits)
         dv_error($sformatf("port %0d: %0d back-to-back flits took %0d cycles at rx_flit_i before the outages and %0d after",
                            port, flits, rx_before, rx_after));

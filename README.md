@@ -177,23 +177,16 @@ below gives its reason, and the sign-off notes give the runs behind it.
 - The lowest safe `WDOG_TIMEOUT` against this router as a neighbor (150
   cycles) rests on an upstream that sends each flit of a VC within 8 cycles
   of the one before, and is not a proven bound (sign-off notes, Test runs).
-- `port_reset_tail` sees a port-reset discard's tail through
-  `TX_CREDIT_STATUS` bit 16, read back to back over APB (about 8 cycles a
-  read), so a `ready_o` that rose only a cycle or two before the last tail
-  could fall between two reads. Its clear moves by 3 (dragonfly) or 4 (Clos)
-  cycles a round to shift the reads against the tail.
-- `link_loss` never takes the link down between a flit lost from the port
-  and that packet's tail, so a packet that loses a flit in the link and is
-  then cut at the pins is not covered.
+- In seeds 1 to 6 of `port_reset_tail` every clear of port reset fell
+  inside a discard, so no round kept a packet for the next session.
+- `link_loss` never loses a header on its way into the router before a cut,
+  because the model cannot predict the framing count of the rest of such a
+  packet.
 - In the dragonfly build a packet whose input VC's class bit differs from
   its header's `mclass` leaves on a VC of its `mclass`, and the mismatch is
   neither discarded nor counted, so a bad neighbor can move packets between
   message classes. Whether the mismatch should be a bad-VC fault is open.
   No test sends such a packet.
-- `drain_end` checks only `STATUS` reads that lie wholly before or after a
-  stated drain edge, which pins an edge to about one read (about 7 cycles).
-  It does not yet use the read sample cycle that the interface notes
-  (Registers) now state.
 - `make ci` has not been timed on a 2-core machine, and two switch and output
   testbench compiles beside a layout can run a 24 GB machine out of memory
   (sign-off notes, Test runs).

@@ -1061,6 +1061,13 @@ the table says otherwise, a test runs in both builds on seed 1.
        that sent nothing leaves whole in the next session, a cut packet counts
        once as tx link down, the packet behind it leaves whole, and the tx
        flit events count only the flits taken.
+   * - ``large_credits``
+     - ``DS_CREDITS`` is written in port reset, first at reserve 255 and
+       shared 511, then at reserve 100 and shared 224, and loaded at link-up.
+       While the advertisement is owed, the credits in use read 511. The
+       neighbor then stalls while eight VCs send 1- to 9-flit packets, and
+       its buffer must fill to within 72 credits with no overrun, before it
+       resumes and every packet is delivered with no drain.
    * - ``random``, ``random_stalls``, ``random_sessions``
      - Seeds 1 and 2 (``random``, ``random_stalls``). One to three random
        flows per input with random lengths and gaps, random credit sizes per

@@ -2766,6 +2766,138 @@ module tb_swout #(
                       ));
   endtask
 
+  // LARGE CREDIT POOLS
+  // DS_CREDITS is written in port reset, once at its largest (reserve 255, shared 511) and
+  // once at reserve 100 and shared 224, and loaded at the next link-up. Both hold more credits
+  // than 10 bits count. The neighbor holds back its advertisement for a while, then pays it,
+  // stalls while eight VCs fill its buffer, and resumes. Nothing may overrun the buffer or be
+  // lost, the stalled buffer must be full but for less than a packet per VC and one in the
+  // shared pool, and the credits in use must read as 511 whenever more are in use.
+  function automatic int sink_in_use(int out_row);
+    int total;
+    total = 0;
+    for (int v = 0; v < NumVcs; v++) total += model.sink[out_row].outstanding[v];
+    return total;
+  endfunction
+
+  function automatic void check_credits_used(int out_row, string where);
+    int in_use;
+    int expect_status;
+    in_use = sink_in_use(out_row);
+    expect_status = (in_use > 511) ? 511 : in_use;
+    if (int'(credits_used[out_row]) != expect_status)
+      model.error($sformatf(
+                  "%s: %0d credits in use, status reads %0d, %0d expected",
+                  where,
+                  in_use,
+                  credits_used[out_row],
+                  expect_status
+                  ));
+  endfunction
+
+  task automatic test_large_credits();
+    int     out_row;
+    int     reserves[2];
+    int     shareds [2];
+    int     pool;
+    int     in_use;
+    int     slack;
+    longint start;
+    string  where;
+    string  line;
+    start_test();
+    out_row = 2 % NumRows;
+    cfg_drv[out_row].wdog_timeout = '0;  // the stall outlasts any timeout
+    reserves = '{255, 100};
+    shareds = '{511, 224};
+    line = "METRIC large_credits";
+    for (int s = 0; s < 2; s++) begin
+      where = $sformatf("reserve %0d shared %0d", reserves[s], shareds[s]);
+      pool = NumVcs * reserves[s] + shareds[s];
+
+      // DS_CREDITS written in port reset
+      cfg_drv[out_row].port_reset = 1'b1;
+      wait_cycles(4);
+      cfg_drv[out_row].ds_reserve = 8'(reserves[s]);
+      cfg_drv[out_row].ds_shared  = OccW'(shareds[s]);
+      wait_cycles(4);
+      cfg_drv[out_row].port_reset = 1'b0;
+      wait_cycles(4);
+
+      // Session start with the advertisement held back
+      owe_mode[out_row]  = OweLate;
+      owe_delay[out_row] = 100;
+      link_drv[out_row]  = 1'b1;
+      wait_cycles(50);
+      check_credits_used(out_row, {where, ", advertisement owed"});
+      start = cyc;
+      while (!advertised(
+          out_row
+      )) begin
+        @(posedge clk);
+        if (cyc - start > 2000) begin
+          model.error($sformatf("%s: advertisement not paid within 2000 cycles", where));
+          finish_test();
+        end
+      end
+      wait_cycles(8);
+      check_credits_used(out_row, {where, ", advertisement paid"});
+
+      // Eight VCs fill the stalled neighbor
+      sink_stuck[out_row] = 1'b1;
+      for (int v = 0; v < NumVcs; v++) begin
+        add_flow(input_at(v, v / NumRows), out_row, v);
+        set_source(input_at(v, v / NumRows), 9'b111111111, -1, 3);
+      end
+      start = cyc;
+      last_tx[out_row] = cyc;
+      do begin
+        @(posedge clk);
+        if (cyc - start > 20000) begin
+          model.error($sformatf("%s: the link still sends 20000 cycles into the stall", where));
+          finish_test();
+        end
+      end while (cyc - last_tx[out_row] < 200);
+      in_use = sink_in_use(out_row);
+      slack  = (NumVcs + 1) * (MaxPktFlits - 1);
+      if (in_use > pool || in_use < pool - slack)
+        model.error($sformatf(
+                    "%s: %0d credits in use at the stall, %0d to %0d expected",
+                    where,
+                    in_use,
+                    pool - slack,
+                    pool
+                    ));
+      check_credits_used(out_row, {where, ", stalled"});
+      line = {
+        line,
+        $sformatf(
+            " r%0d_s%0d_in_use=%0d/%0d status=%0d",
+            reserves[s],
+            shareds[s],
+            in_use,
+            pool,
+            credits_used[out_row]
+        )
+      };
+
+      // The neighbor resumes and every packet leaves
+      stop_sources();
+      sink_stuck[out_row] = 1'b0;
+      wait_quiet(40000, where);
+      for (int i = 0; i < NumInputs; i++) begin
+        src_on[i] = 1'b0;
+        src_rows[i].delete();
+        src_vcs[i].delete();
+      end
+      link_drv[out_row] = 1'b0;
+      wait_cycles(10);
+    end
+    if (model.count_of(out_row, CauseDrain) != 0) model.error("the output drained");
+    final_checks("large_credits");
+    metrics.push_back(line);
+  endtask
+
   // LINK SHARE
   // Eight VCs saturate one output. Dragonfly shares the link equally by VC, Clos by the traffic
   // class weights, with a zero weight taken as one.
@@ -3010,6 +3142,7 @@ module tb_swout #(
       "link_up_timeout":   test_link_up_timeout();
       "link_wait":         test_link_wait();
       "shown_at_down":     test_shown_at_down();
+      "large_credits":     test_large_credits();
       "random":            test_random(RandomPlain);
       "random_stalls":     test_random(RandomStalls);
       "random_sessions":   test_random(RandomSessions);

@@ -27,6 +27,13 @@ module okr_tx_credit #(
   localparam int unsigned OutW = AvailW;
   localparam int unsigned SumW = OutW + VcW;
 
+  // A VC can hold its reserve and the whole shared pool, and the sums add up NumVcs counts.
+  localparam int unsigned MaxVcCredits = 2 ** $bits(ds_reserve_i) + 2 ** OccW - 2;
+
+  if (MaxVcCredits >= 2 ** OutW || NumVcs * (2 ** OutW - 1) >= 2 ** SumW) begin : gen_width_check
+    $error("okr_tx_credit: AvailW is too narrow for the largest DS_CREDITS");
+  end
+
   // CREDIT INPUT REGISTER
   link_credit_t credit_q;
 
@@ -290,6 +297,7 @@ module okr_tx_credit #(
 `ifndef OKR_NO_ASSERT
   logic [NumVcs-1:0][SumW-1:0] load_expect;
   logic [  SumW-1:0]           total_expect;
+  logic [  SumW-1:0]           vc_limit;
 
   always_comb begin
     total_expect = SumW'(ds_shared_i);
@@ -297,6 +305,7 @@ module okr_tx_credit #(
       load_expect[v] = SumW'(ds_reserve_i) + ((v == 0) ? SumW'(ds_shared_i) : '0);
       total_expect   = total_expect + SumW'(ds_reserve_i);
     end
+    vc_limit = SumW'(ds_reserve_i) + SumW'(ds_shared_i);
   end
 `endif
 
@@ -310,11 +319,13 @@ module okr_tx_credit #(
     `OKR_ASSERT(reload_load_a, reload_i |=> SumW'(out_q[v]) == $past(load_expect[v]))
     `OKR_ASSERT(reload_held_a, reload_i |=> avail_o[v] == '0)
     `OKR_ASSERT(taken_in_out_a, taken_q[v] <= out_q[v])
+    `OKR_ASSERT(out_limit_a,
+                accept_i |-> SumW'(out_q[v]) <= vc_limit && SumW'(out_started[v]) <= vc_limit)
   end
 
-  // The whole downstream buffer is held right after link-up.
+  // The whole downstream buffer is held right after link-up, and never more.
   `OKR_ASSERT(reload_total_a, reload_i |=> used_sum == $past(total_expect))
-  `OKR_ASSERT(load_range_a, reload_i |-> (total_expect >> OutW) == '0)
+  `OKR_ASSERT(used_limit_a, accept_i |-> used_sum <= total_expect)
 
   // CREDIT CONSERVATION
   // Each VC's outstanding count rebuilt from the ports: the load at link-up, plus every start

@@ -100,6 +100,7 @@ module okr_tx_wdog (
     `OKR_ASSERT(timer_bound_a, (timeout_i != '0) |-> timer_q[v] < timeout_i || $changed(timeout_i))
     `OKR_ASSERT(idle_release_a, drain_q[v] && (|returned_i) && !taken_i[v] |=> !drain_q[v])
     `OKR_ASSERT(idle_no_drain_a, !busy[v] && !drain_q[v] |=> !drain_q[v])
+    `OKR_ASSERT(flying_range_a, sent_i[v] |-> flying_left[v] != '1)
     `OKR_COVER(idle_release_c, drain_q[v] && !returned_i[v] && (|returned_i) && !taken_i[v])
     `OKR_COVER(in_flight_c, (flying_q[v] != '0) && !wait_i[v] && !drain_q[v])
   end

@@ -390,6 +390,12 @@ downstream buffer and clears the available figure in the same cycle, because a
 figure worked out from the previous session's counts would let a packet start
 before the advertisement.
 
+A VC can hold at most its reserve and the whole shared pool, 766 credits at
+the largest ``DS_CREDITS``, so each outstanding count and available figure has
+10 bits. The sums over the eight VCs have 13 bits, which hold eight full
+counts, while the downstream buffer holds at most 2,551 credits. The
+credits-in-use status has 9 bits and saturates at 511.
+
 The link arbiter grants one flit per cycle among the owned VCs with a flit
 ready. The grant reads the column buffer RAM, the flit is selected in the next
 cycle and written to the tx queue, and the head of the tx queue is the output

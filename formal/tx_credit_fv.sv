@@ -19,7 +19,9 @@ module okr_tx_credit_fv
   localparam int unsigned AvailW = 10;
   localparam int unsigned CountW = 12;
 
-  // The pool sizes are fixed per task. With them symbolic the solvers did not finish.
+  // The pool sizes are fixed per task at small values. With them symbolic the solvers did not
+  // finish, and the pool task did not finish in 600 seconds at the reset sizes (9 and 184)
+  // or at the largest (255 and 511).
   logic [7:0] ds_reserve_i;
   logic [OccW-1:0] ds_shared_i;
 

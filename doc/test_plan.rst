@@ -303,6 +303,38 @@ on seed 1.
        discards equal the rise of ``COUNT_CAUSE[17]``, which must not rise
        after ``ready_o``, and each stream then carries its next packet. The
        clear must fall inside a discard in at least one round.
+   * - ``port_reset_uturn``, ``port_reset_uturn_pair``,
+       ``port_reset_uturn_wdog``
+     - radix 4 only
+     - A port's neighbor stops returning credits, the inputs of the other ports
+       take all but 4 of its credits, and the port's own input sends 40 packets
+       of 1 to 9 flits to its own output. After 1,200 cycles (at once in the
+       ``wdog`` form) ``BUF_STATUS`` must show the slots that the upstream
+       holds. Port reset is set, cleared 20 to 60 cycles later, and the
+       neighbor resumes. ``ready_o`` must stay low in port reset and rise
+       within 200 cycles of the clear (a testbench bound), and the link must
+       come back. In each stream the packets not delivered must be one run that
+       left the upstream before port reset, equal in all to the rise of
+       ``COUNT_CAUSE[17]``, which must not rise after ``ready_o``. At least one
+       packet must be discarded, and one held over the clear and delivered.
+       ``port_reset_uturn_pair`` resets two ports together, each input sending
+       to the other's output. ``port_reset_uturn_wdog`` keeps ``WDOG_TIMEOUT``
+       at 1,024. Its link-up and the neighbor's first return must each come
+       within the timeout of the return before them, so no packet may drain,
+       before or after the link-up
+   * - ``ds_credits_max``
+     - radix 4 only
+     - ``DS_CREDITS`` of one port is written in port reset to a reserve of 255
+       and a shared pool of 511, and in a second round to 100 and 224, with the
+       watchdog off. The sink has exactly those sizes and fails the test on any
+       flit beyond what it advertised. The port's output takes traffic on every
+       VC it can carry (six in the dragonfly build, where it is a local port
+       with a global input). ``TX_CREDIT_STATUS`` bits 8:0 must show the
+       credits in use, saturated at 511, with the advertisement unpaid, with 16
+       to 495 credits of it unpaid, with a batch of 142 to 450 flits in the
+       stalled sink and with the stalled sink full. A full sink must leave each
+       VC that has a packet waiting less than a packet of its reserve, and less
+       than a packet of the shared pool
    * - ``link_loss``
      - radix 4 only
      - The case of design review DR-1, six rounds. A port's link loses a

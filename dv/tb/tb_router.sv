@@ -6160,6 +6160,7 @@ module tb_router #(
 `endif
 
 `include "tb_router_rule_tests.svh"
+`include "tb_router_reset_tests.svh"
 
   endclass
 
@@ -6247,6 +6248,10 @@ module tb_router #(
       "open_timeout_edge": tests.test_open_timeout_edge();
       "drain_end": tests.test_drain_end();
       "table_strobes": tests.test_table_strobes();
+      "port_reset_uturn": tests.test_port_reset_uturn(okr_router_tests::UturnOne);
+      "port_reset_uturn_pair": tests.test_port_reset_uturn(okr_router_tests::UturnPair);
+      "port_reset_uturn_wdog": tests.test_port_reset_uturn(okr_router_tests::UturnWatchdog);
+      "ds_credits_max": tests.test_ds_credits_max();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -121,8 +121,6 @@ module okr_ingress
   logic armed_q;
   logic ready_q;
   logic ready_d;
-  logic reset_wait_q;
-  logic order_busy;
 
   assign session_start = armed_q && link_up_q && ready_q && !cfg_i.port_reset;
   assign session_now = (session_q || session_start) && link_up_q && !cfg_i.port_reset;
@@ -131,17 +129,16 @@ module okr_ingress
   // Ready rises outside a session only from the cycle after the session ends, when a tx
   // discard started by the link-down is visible. It then holds until a session or port reset,
   // because a watchdog drain that starts later discards whole packets and leaves no stub.
-  // A new session advertises only the slots that are free, so only a port reset waits for
-  // the buffer and the checker to empty.
+  // Ready never waits for the buffer, even after a port reset, because its packets may leave
+  // only through this port's next session. That session advertises only the free slots.
   assign ready_d = !cfg_i.port_reset && (session_now || (!session_q && (ready_q ||
-                   (!tx_discard_busy_i && (!reset_wait_q || (ibuf_empty_i && !order_busy))))));
+                   !tx_discard_busy_i)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      session_q    <= 1'b0;
-      armed_q      <= 1'b0;
-      ready_q      <= 1'b0;
-      reset_wait_q <= 1'b1;
+      session_q <= 1'b0;
+      armed_q   <= 1'b0;
+      ready_q   <= 1'b0;
     end else begin
       session_q <= session_now;
       ready_q   <= ready_d;
@@ -149,11 +146,6 @@ module okr_ingress
         armed_q <= 1'b0;
       end else if (!link_up_q) begin
         armed_q <= 1'b1;
-      end
-      if (cfg_i.port_reset) begin
-        reset_wait_q <= 1'b1;
-      end else if (ready_q) begin
-        reset_wait_q <= 1'b0;
       end
     end
   end
@@ -380,8 +372,7 @@ module okr_ingress
       .disc_o       (disc_o),
       .disc_rec_o   (disc_rec),
       .full_o       (order_full),
-      .open_dest_o  (open_dest),
-      .busy_o       (order_busy)
+      .open_dest_o  (open_dest)
   );
 
   // ACCOUNTING AND CREDITS
@@ -546,11 +537,25 @@ module okr_ingress
           + ((rx_credit_o.valid && rx_credit_o.vc == VcW'(v)) ? UpW'(rx_credit_o.count) : '0);
     end
   end
+
+  // RESIDUE KEPT FROM THE UPSTREAM
+  // The upstream counts every residue slot as used until it is freed, also in a session
+  // that starts right after a port reset with the buffer still full.
+  logic [UpW+2:0] upstream_total;
+
+  always_comb begin
+    upstream_total = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      upstream_total = upstream_total + (UpW + 3)'(upstream_q[v]);
+    end
+  end
 `endif
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_conservation
     `OKR_ASSERT(credit_conserved_a, session_q && session_now |-> upstream_q[v] == returning[v])
   end
+  `OKR_ASSERT(residue_not_advertised_a,
+              session_q && session_now |-> upstream_total >= (UpW + 3)'(residue_count_i))
 
   `OKR_ASSERT(write_in_session_a, wr_o.valid |-> session_now)
   `OKR_ASSERT(no_credit_outside_session_a, rx_credit_o.valid |-> rx_session_o)
@@ -558,8 +563,8 @@ module okr_ingress
   `OKR_ASSERT(disc_rec_kept_a, disc_rec.valid |-> push_disc_rec)
   `OKR_ASSERT(ready_not_in_port_reset_a, ready_o |-> !$past(cfg_i.port_reset))
   `OKR_ASSERT(ready_holds_a, ready_q && !session_q && !cfg_i.port_reset |=> ready_q)
-  `OKR_ASSERT(idle_after_port_reset_a,
-              reset_wait_q && !ready_q && ready_d |-> ibuf_empty_i && !order_busy)
+  `OKR_ASSERT(ready_rise_a, !ready_q && ready_d && !session_now |-> !tx_discard_busy_i)
+  `OKR_ASSERT(ready_bound_a, !cfg_i.port_reset && !session_q && !tx_discard_busy_i |=> ready_q)
   `OKR_ASSERT(ready_low_after_session_a, session_end |=> !ready_q)
   `OKR_ASSERT(nothing_free_at_start_a, session_start |-> slot_avail == '0)
   `OKR_ASSERT(counts_idle_a, settled && $past(settled) |-> acct_empty)

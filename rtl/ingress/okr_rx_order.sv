@@ -28,8 +28,7 @@ module okr_rx_order
     output err_rec_t disc_rec_o,  // fault counted with this discard
     // Status
     output logic [NumVcs-1:0] full_o,
-    output logic [NumVcs-1:0][DestLowW-1:0] open_dest_o,
-    output logic busy_o
+    output logic [NumVcs-1:0][DestLowW-1:0] open_dest_o
 );
 
   `include "okr_assert.svh"
@@ -373,8 +372,6 @@ module okr_rx_order
       disc_mask_q  <= disc_mask_d;
     end
   end
-
-  assign busy_o = (count_q != '0) || (pend_q != '0);
 
   // ASSERTIONS
 `ifndef OKR_NO_ASSERT

@@ -764,8 +764,9 @@ test runs in both builds on seed 1.
        second is paid only the 56 free slots (VC 0's reserve, the reserves of
        VCs 1 to 5 and two credits of VC 6). A packet that VC 0 sends beyond
        what it was paid is an overrun. As the residue drains, the reserves of
-       VCs 6 and 7 and then VC 0's pool are paid. After port reset,
-       ``ready_o`` waits for an empty buffer.
+       VCs 6 and 7 and then VC 0's pool are paid. After a port reset with
+       slots still held, ``ready_o`` rises within 8 cycles, and the session
+       that follows takes those slots as residue and is paid the free ones.
    * - ``start_free``
      - The link comes up while a backlog drains one slot per cycle, swept
        over 12 offsets so that a free meets the cycle the session starts.

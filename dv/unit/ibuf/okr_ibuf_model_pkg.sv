@@ -214,11 +214,7 @@ package okr_ibuf_model_pkg;
     port_cfg_t cfg_prev2;
     bit tx_busy_prev;
     bit tx_busy_prev2;
-    bit empty_prev;
-    bit empty_prev2;
     bit ready_prev;
-    bit open_prev;
-    bit open_prev2;
 
     // Per-VC receive state
     vc_state_e vstate[NumVcs];
@@ -252,7 +248,6 @@ package okr_ibuf_model_pkg;
     free_obs_t walk_frees[$];
     longint residue_frees;
     longint residue_reported_wrong;
-    bit after_port_reset;
     int ready_wait;
     longint ready_fall_by;  // a session ended by link-down takes ready_o low by this cycle
 
@@ -333,11 +328,7 @@ package okr_ibuf_model_pkg;
       cfg_prev2 = cfg_prev;
       tx_busy_prev = 1'b0;
       tx_busy_prev2 = 1'b0;
-      empty_prev = 1'b0;
-      empty_prev2 = 1'b0;
       ready_prev = 1'b0;
-      open_prev = 1'b0;
-      open_prev2 = 1'b0;
       for (int v = 0; v < NumVcs; v++) begin
         vstate[v] = VcClosed;
         open_pkt[v] = null;
@@ -390,7 +381,6 @@ package okr_ibuf_model_pkg;
       walk_frees.delete();
       residue_frees = 0;
       residue_reported_wrong = 0;
-      after_port_reset = 1'b1;
       ready_wait = 0;
       ready_fall_by = -1;
       session = 1'b0;
@@ -1229,29 +1219,19 @@ package okr_ibuf_model_pkg;
             "input buffer error record cause %0d detail %0d", s.err_inbuf.cause, s.err_inbuf.detail
             ));
 
-      // Ready and session. Only a port reset makes ready_o wait for an empty buffer.
-      if (cfg_prev.port_reset) after_port_reset = 1'b1;
+      // Ready and session. Neither the slots held nor the packets awaiting a decision hold
+      // ready_o low, after a link-down or a port reset alike.
       if (s.ready && !ready_prev && !session) begin
-        if (!((!cfg_prev.port_reset && !tx_busy_prev &&
-               (!after_port_reset || (empty_prev && !open_prev))) ||
-              (!cfg_prev2.port_reset && !tx_busy_prev2 &&
-               (!after_port_reset || (empty_prev2 && !open_prev2)))))
-          error($sformatf(
-                "ready rose with port reset, a tx discard, or after port reset with %0d slots held or an open packet",
-                total_used()
-                ));
-        after_port_reset = 1'b0;
+        if (!((!cfg_prev.port_reset && !tx_busy_prev) || (!cfg_prev2.port_reset && !tx_busy_prev2)))
+          error("ready rose with port reset or a tx discard");
       end
-      if (!session && !s.ready && !cfg_prev.port_reset && !tx_busy_prev &&
-          (!after_port_reset || (empty_prev && !open_prev)))
-        ready_wait++;
+      if (!session && !s.ready && !cfg_prev.port_reset && !tx_busy_prev) ready_wait++;
       else ready_wait = 0;
       if (ready_wait == ReadyBound + 1)
         error($sformatf(
-              "ready_o still low %0d cycles after nothing held it low (%0d slots held, after port reset %0d)",
+              "ready_o still low %0d cycles after nothing held it low (%0d slots held)",
               ReadyBound,
-              total_used(),
-              after_port_reset
+              total_used()
               ));
       if (session && !s.ready && !cfg_prev.port_reset && link_prev && cyc > session_start + 2)
         error("ready fell during a session");
@@ -1276,10 +1256,6 @@ package okr_ibuf_model_pkg;
       cfg_prev = s.cfg;
       tx_busy_prev2 = tx_busy_prev;
       tx_busy_prev = s.tx_busy;
-      empty_prev2 = empty_prev;
-      empty_prev = (total_used() == 0) && (disc_wait.size() == 0);
-      open_prev2 = open_prev;
-      open_prev = any_open();
       ready_prev = s.ready;
       last = s;
     endfunction

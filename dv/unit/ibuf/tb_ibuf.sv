@@ -1349,7 +1349,8 @@ module tb_ibuf #(
   // behind a stalled column, so the second is paid only the 56 free slots: VC 0's reserve, the
   // reserves of VCs 1 to 5 and two credits of VC 6. Once VC 0 has used what it was paid, a packet
   // it sends before its next credit is an overrun. As the residue drains, the reserves of VCs 6
-  // and 7 are paid and then VC 0's pool. After port reset, ready_o waits for an empty buffer.
+  // and 7 are paid and then VC 0's pool. After port reset, ready_o rises with slots still held,
+  // and the session that follows is paid the free slots only.
   task automatic wait_settled(string where);
     int waited;
     waited = 0;
@@ -1430,27 +1431,38 @@ module tb_ibuf #(
     wait_quiet(5000, "advertise drain");
     final_checks("advertise drain");
 
-    // After port reset ready_o waits for an empty buffer
+    // After port reset ready_o does not wait for the held slots
     row_block[0] = 1'b1;
     fill_held(b, 20);
     wait_quiet(2000, "advertise port reset fill", 2'b01);
+    held = model.total_used();
     cfg_drv.port_reset = 1'b1;
     wait_cycles(6);
     link_drv = 1'b0;
     wait_cycles(10);
     cfg_drv.port_reset = 1'b0;
-    wait_cycles(60);
-    if (ready)
-      model.error($sformatf("ready_o high after port reset with %0d slots held", model.total_used()
+    wait_until_ready(ReadyBound);
+    if (model.total_used() != held)
+      model.error($sformatf(
+                  "buffer holds %0d slots when ready_o rises after port reset, expected %0d",
+                  model.total_used(),
+                  held
                   ));
-    row_block[0] = 1'b0;
-    wait_until_ready(3000);
+
+    // The session after port reset is paid the free slots, and the residue drains in it
     link_on();
     wait_settled("advertise after port reset");
-    if (model.residue_start != 0 || model.payable != Slots)
-      model.error($sformatf("session after port reset started with residue %0d", model.residue_start
+    if (model.residue_start != held || model.payable != Slots - held)
+      model.error($sformatf(
+                  "session after port reset started with residue %0d and %0d payable, expected %0d and %0d",
+                  model.residue_start,
+                  model.payable,
+                  held,
+                  Slots - held
                   ));
+    check_upstream("advertise after port reset");
     for (int i = 0; i < 2; i++) enqueue(spec(legal_vc(i), DestBase + 20'h50 + 20'(i), 5));
+    row_block[0] = 1'b0;
     wait_quiet(2000, "advertise");
     expect_only(CauseOverrun, 1);
     expect_released(24 + 1 + 9 + 3 + 2);

@@ -114,9 +114,17 @@ interface notes (Credits and link sessions). An armed flag is set in every
 cycle in which the registered ``link_up_i`` is low and cleared when a session
 starts, and a session starts only while it is set. A link layer that is late
 to drop the link after a port reset therefore cannot reopen the old session.
-After a port reset, ``ready_o`` waits for the input buffer's empty flag (no
-slot owned and the walker idle) and for the checker's packet order to hold no
-packet and no pending discard.
+After a port reset, ``ready_o`` waits only for the tx discards begun in port
+reset, as after a link-down. It does not wait for the input buffer or the
+checker's packet order, because a packet held there may be bound for this
+port's own output, or for another port in port reset, and then leaves only in
+a session that such a wait would hold off. The session that starts instead
+counts every slot still owned as residue, including the slots on the walker's
+garbage lists, and an open discard left pending by the old session is issued
+at the latest with the next header on its VC. The assertion ``ready_bound_a``
+checks that ``ready_o`` is high in the cycle after nothing holds it low, and
+``residue_not_advertised_a`` that the upstream's count at the pins never falls
+below the residue.
 
 The accounting counts the upstream's view, not the slots. Outside a session
 every VC's count sits at what a new session owes on it (9 on each VC, and 184

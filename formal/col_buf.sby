@@ -15,9 +15,9 @@ drain_bound: depth 14
 smtbmc bitwuzla
 
 [script]
-in_order: read_slang -D OKR_NO_ASSERT okr_pkg.sv okr_rr_arb.sv okr_ram_1r1w.sv okr_col_buf.sv col_buf_fv.sv --top okr_col_buf_fv
-traffic: read_slang -D OKR_NO_ASSERT okr_pkg.sv okr_rr_arb.sv okr_ram_1r1w.sv okr_col_buf.sv col_buf_fv.sv --top okr_col_buf_fv
-drain_bound: read_slang -D OKR_NO_ASSERT -D FV_DRAIN okr_pkg.sv okr_rr_arb.sv okr_ram_1r1w.sv okr_col_buf.sv col_buf_fv.sv --top okr_col_buf_fv
+in_order: read_slang -D OKR_NO_ASSERT -D OKR_RAM_X_UNREAD okr_pkg.sv okr_rr_arb.sv okr_ram_1r1w.sv okr_col_buf.sv col_buf_fv.sv --top okr_col_buf_fv
+traffic: read_slang -D OKR_NO_ASSERT -D OKR_RAM_X_UNREAD okr_pkg.sv okr_rr_arb.sv okr_ram_1r1w.sv okr_col_buf.sv col_buf_fv.sv --top okr_col_buf_fv
+drain_bound: read_slang -D OKR_NO_ASSERT -D OKR_RAM_X_UNREAD -D FV_DRAIN okr_pkg.sv okr_rr_arb.sv okr_ram_1r1w.sv okr_col_buf.sv col_buf_fv.sv --top okr_col_buf_fv
 prep -top okr_col_buf_fv
 async2sync
 

@@ -18,10 +18,10 @@ traffic: depth 8
 smtbmc bitwuzla
 
 [script]
-ownership: read_slang -D OKR_NO_ASSERT okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=16
-chains: read_slang --unroll-limit=20000 -D OKR_NO_ASSERT -D FV_CHAINS okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=8 -G IngressVcs=8 -G OutVcs=8
-chains_16: read_slang --unroll-limit=20000 -D OKR_NO_ASSERT -D FV_CHAINS okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=16 -G IngressVcs=8 -G OutVcs=8
-traffic: read_slang --unroll-limit=20000 -D OKR_NO_ASSERT -D FV_CHAINS -D FV_TRAFFIC okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=8 -G IngressVcs=1 -G OutVcs=1
+ownership: read_slang -D OKR_NO_ASSERT -D OKR_RAM_X_UNREAD okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=16
+chains: read_slang --unroll-limit=20000 -D OKR_NO_ASSERT -D OKR_RAM_X_UNREAD -D FV_CHAINS okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=8 -G IngressVcs=8 -G OutVcs=8
+chains_16: read_slang --unroll-limit=20000 -D OKR_NO_ASSERT -D OKR_RAM_X_UNREAD -D FV_CHAINS okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=16 -G IngressVcs=8 -G OutVcs=8
+traffic: read_slang --unroll-limit=20000 -D OKR_NO_ASSERT -D OKR_RAM_X_UNREAD -D FV_CHAINS -D FV_TRAFFIC okr_pkg.sv okr_fifo.sv okr_rr_arb.sv okr_ram_1rw.sv okr_ram_1r1w.sv okr_free_list.sv okr_inbuf_sched.sv okr_inbuf_walker.sv okr_inbuf.sv inbuf_fv.sv --top okr_inbuf_fv -G Slots=8 -G IngressVcs=1 -G OutVcs=1
 prep -top okr_inbuf_fv
 async2sync
 chains: memory_map

@@ -12,7 +12,7 @@ traffic: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -D OKR_NO_ASSERT okr_pkg.sv okr_ram_1r1w.sv okr_row_buf.sv row_buf_fv.sv --top okr_row_buf_fv
+read_slang -D OKR_NO_ASSERT -D OKR_RAM_X_UNREAD okr_pkg.sv okr_ram_1r1w.sv okr_row_buf.sv row_buf_fv.sv --top okr_row_buf_fv
 prep -top okr_row_buf_fv
 async2sync
 

@@ -40,8 +40,9 @@ BUILD_COST = {"df4x4": 700, "clos4x4": 700, "df2x2": 600, "clos2x2": 600, "swout
               "swout_clos": 500, "regs_df": 500, "regs_clos": 300, "ibuf_df": 150,
               "ibuf_clos": 150, "route_df": 80, "route_clos": 80}
 
+# The RAM wrappers' flop model drives unknown read data wherever the macros do.
 FLAGS = ["--assert", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-         "--x-initial", "unique"]
+         "--x-initial", "unique", "+define+OKR_RAM_X_UNREAD"]
 
 
 def read_list(path, only, seeds):

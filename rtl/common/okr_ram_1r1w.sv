@@ -15,6 +15,26 @@ module okr_ram_1r1w #(
 
   `include "okr_assert.svh"
 
+`ifdef OKR_RAM_X_UNREAD
+  // UNKNOWN READ DATA
+  // Without X, --x-assign unique makes each 'x one constant for the whole run, which a
+  // consumer of stale data can pass with, so simulation draws a new random word instead.
+  localparam int unsigned RandWords = (Width + 31) / 32;
+
+  function automatic logic [Width-1:0] unknown_word();
+`ifdef VERILATOR
+    logic [Width-1:0] word;
+    word = '0;
+    for (int i = 0; i < RandWords; i++) begin
+      word = (word << 32) | Width'($urandom);
+    end
+    return word;
+`else
+    return 'x;
+`endif
+  endfunction
+`endif
+
 `ifdef OKR_ASAP7_MACROS
   localparam bit UseMacro = (Depth * Width) > 4096;
 `else
@@ -101,7 +121,9 @@ module okr_ram_1r1w #(
   end else begin : g_flops
 
     // BEHAVIORAL MODEL
-    // A read of the address written in the same cycle returns the old word.
+    // Synthesis keeps the last word read. With OKR_RAM_X_UNREAD, simulation and formal
+    // builds promise no more than the macros: the word read along with a write to its
+    // address, and the output after a cycle without a read, are unknown.
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
 
@@ -109,14 +131,15 @@ module okr_ram_1r1w #(
       if (we_i) begin
         mem_q[waddr_i] <= wdata_i;
       end
+`ifdef OKR_RAM_X_UNREAD
+      if (re_i && !(we_i && (waddr_i == raddr_i))) begin
+        rdata_q <= mem_q[raddr_i];
+      end else begin
+        rdata_q <= unknown_word();
+      end
+`else
       if (re_i) begin
         rdata_q <= mem_q[raddr_i];
-      end
-`ifdef OKR_RAM_X_UNREAD
-      // The macros drive unknown data after a cycle without a read. This option
-      // models that, so that a caller relying on held read data fails in simulation.
-      if (!re_i) begin
-        rdata_q <= 'x;
       end
 `endif
     end
@@ -128,6 +151,11 @@ module okr_ram_1r1w #(
   // ASSERTIONS
   // The wrapper has no reset, so these checks run from time zero.
 `ifndef OKR_NO_ASSERT
+  // The macros leave a read of the word being written undefined, and no caller needs one.
+  same_address_a :
+  assert property (@(posedge clk_i) we_i && re_i |-> (waddr_i != raddr_i))
+  else $error("%m: read and write of address %0d in one cycle", raddr_i);
+
   if ((1 << AddrW) != Depth) begin : g_range_check
     waddr_in_range_a :
     assert property (@(posedge clk_i) we_i |-> (waddr_i < AddrW'(Depth)))

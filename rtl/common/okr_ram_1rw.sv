@@ -14,6 +14,26 @@ module okr_ram_1rw #(
 
   `include "okr_assert.svh"
 
+`ifdef OKR_RAM_X_UNREAD
+  // UNKNOWN READ DATA
+  // Without X, --x-assign unique makes each 'x one constant for the whole run, which a
+  // consumer of stale data can pass with, so simulation draws a new random word instead.
+  localparam int unsigned RandWords = (Width + 31) / 32;
+
+  function automatic logic [Width-1:0] unknown_word();
+`ifdef VERILATOR
+    logic [Width-1:0] word;
+    word = '0;
+    for (int i = 0; i < RandWords; i++) begin
+      word = (word << 32) | Width'($urandom);
+    end
+    return word;
+`else
+    return 'x;
+`endif
+  endfunction
+`endif
+
 `ifdef OKR_ASAP7_MACROS
   localparam bit UseMacro = (Depth * Width) > 4096;
 `else
@@ -99,22 +119,25 @@ module okr_ram_1rw #(
   end else begin : g_flops
 
     // BEHAVIORAL MODEL
+    // Synthesis keeps the last word read. With OKR_RAM_X_UNREAD, simulation and formal
+    // builds promise no more than the macros: the output after a cycle without a read,
+    // a write cycle included, is unknown.
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
-      if (req_i) begin
-        if (we_i) begin
-          mem_q[addr_i] <= wdata_i;
-        end else begin
-          rdata_q <= mem_q[addr_i];
-        end
+      if (req_i && we_i) begin
+        mem_q[addr_i] <= wdata_i;
       end
 `ifdef OKR_RAM_X_UNREAD
-      // The macros drive unknown data after a cycle without a read. This option
-      // models that, so that a caller relying on held read data fails in simulation.
-      if (!req_i || we_i) begin
-        rdata_q <= 'x;
+      if (req_i && !we_i) begin
+        rdata_q <= mem_q[addr_i];
+      end else begin
+        rdata_q <= unknown_word();
+      end
+`else
+      if (req_i && !we_i) begin
+        rdata_q <= mem_q[addr_i];
       end
 `endif
     end

@@ -52,6 +52,15 @@ seeds 30 (dragonfly) and 31 (Clos) and ``hotspot`` seeds 21 and 31
 ``random_records`` seed 18 (dragonfly) and ``random_sessions`` seeds 36 and 38
 (Clos).
 
+Every test starts from random register and RAM contents. The simulation model
+behind the RAM wrappers leaves the read word undefined wherever the ASAP7
+macros do: after a cycle without a read, after a write to a single-port RAM,
+and on a two-port read of the address written in the same cycle. Verilator has
+no X, so the model draws a new random word for each such read, and a unit that
+uses one fails its checks. The two-port wrapper also asserts that no read
+meets a write of its address. The ``make formal`` tasks that hold a RAM see
+these words as free values.
+
 Sign-off rests on three measures:
 
 * ``make test`` passes, with failing tests only where they are marked

@@ -244,18 +244,17 @@ and runs the watchdog as outside a session. The tx does not wait for
 ``ready_o``.
 
 ``ready_o`` rises when the router is out of reset, the port is not in port
-reset, and no packet that the tx began to discard in port reset is still in
-the middle. After a port reset it is high from the cycle before the
-``pready_o`` of the write that clears port reset, or, if such discards are
-still under way then, two cycles after the tx has discarded the last of their
-tails, which needs no link. It never waits for packets of an earlier session to leave the
-buffer or for the ingress checker to decide them, because the credits of a
-new session are advertised (see below). Once
-high, it stays high until port reset is set or a session that has started
-ends. A watchdog drain that starts while the link is down does not take it
-away. When ``link_up_i`` ends a session, ``ready_o`` falls two cycles later,
-stays low for exactly one cycle and then rises again, whatever the buffer
-holds.
+reset, and no packet that the tx began to discard in port reset is still in the
+middle. After a port reset it is high from the cycle before the ``pready_o`` of
+the write that clears port reset, or, if such discards are still under way
+then, two cycles after the tx has discarded the last of their tails, which
+needs no link. It never waits for packets of an earlier session to leave the
+buffer or for the ingress checker to decide them, because the credits of a new
+session are advertised (see below). Once high, it stays high until port reset
+is set or a session that has started ends. A watchdog drain that starts while
+the link is down does not take it away. When ``link_up_i`` ends a session,
+``ready_o`` falls two cycles later, stays low for exactly one cycle and then
+rises again, whatever the buffer holds.
 
 A session starts with every credit held by the downstream. The upstream's tx
 sets the outstanding count of every VC to its reserve, and that of VC 0 to its

@@ -303,6 +303,37 @@ on seed 1.
        discards equal the rise of ``COUNT_CAUSE[17]``, which must not rise
        after ``ready_o``, and each stream then carries its next packet. The
        clear must fall inside a discard in at least one round.
+   * - ``port_reset_stress``
+     - radix 4 (seeds 1 to 3) and 16, ``xfail`` (README, Known issues)
+     - Port reset under full load, 40 rounds (24 at radix 16), with every
+       port a terminal or down port reached through one table candidate.
+       Every port sends 1-, 5- and 9-flit packets, a quarter of them
+       ordered, 30% to its own output and 30% to the ports of the current
+       round. In each round one to three ports are set in port reset back to
+       back, in most rounds while their neighbors pay no credits for 100 to
+       600 cycles, so that their inputs hold packets for their own outputs
+       and for each other's. Their senders pause two cycles before the first
+       write, so that no flit reaches the rx in port reset. Port reset is
+       held 1 to 100 cycles and cleared in a random order, back to back or
+       apart. The link layer holds ``link_up_i`` for 0 to 60 cycles after
+       ``ready_o`` falls, keeps it low for 1 to 20 cycles and then waits for
+       ``ready_o``. ``ready_o`` must stay low from the second cycle of port
+       reset to the clear and be high within ``100 * NumCols`` cycles (a
+       testbench bound, 200 at radix 4) of the cycle in which the clear takes
+       effect, which leaves room for a discard begun in port reset to reach
+       its tail. A miss reports the port, that cycle and what ``STATUS``,
+       ``BUF_STATUS`` and ``TX_CREDIT_STATUS`` read. A packet that never
+       leaves must have reached the rx before the clear of a port reset of
+       its output, and in its stream (input VC and output VC) the packets
+       ahead of it must have left by that clear and those behind it from that
+       port reset's first cycle on. Each such packet, and each packet cut at
+       the pins, counts once as tx port reset. ``WDOG_TIMEOUT`` is 0 on odd
+       seeds and at its reset value on even seeds, and no packet may drain.
+       After the traffic every port's ``STATUS`` must show ready and both
+       sessions with no VC in drain. In some round a reset input must hold a
+       packet for its own output across the clear, and reset inputs packets
+       for each other's outputs. The cycle watchdog ends the run after 2,000
+       cycles per round plus 100,000.
    * - ``link_loss``
      - radix 4 only
      - The case of design review DR-1, six rounds. A port's link loses a

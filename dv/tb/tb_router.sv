@@ -6160,6 +6160,7 @@ module tb_router #(
 `endif
 
 `include "tb_router_rule_tests.svh"
+`include "tb_router_stress_tests.svh"
 
   endclass
 
@@ -6247,6 +6248,7 @@ module tb_router #(
       "open_timeout_edge": tests.test_open_timeout_edge();
       "drain_end": tests.test_drain_end();
       "table_strobes": tests.test_table_strobes();
+      "port_reset_stress": tests.test_port_reset_stress();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

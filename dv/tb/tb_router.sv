@@ -6162,6 +6162,7 @@ module tb_router #(
 
 `include "tb_router_rule_tests.svh"
 `include "tb_router_reset_tests.svh"
+`include "tb_router_stress_tests.svh"
 
   endclass
 
@@ -6253,6 +6254,7 @@ module tb_router #(
       "port_reset_uturn_pair": tests.test_port_reset_uturn(okr_router_tests::UturnPair);
       "port_reset_uturn_wdog": tests.test_port_reset_uturn(okr_router_tests::UturnWatchdog);
       "ds_credits_max": tests.test_ds_credits_max();
+      "port_reset_stress": tests.test_port_reset_stress();
       default: dv_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

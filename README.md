@@ -143,22 +143,8 @@ output load.
 
 ## Known issues
 
-Eight lines of `dv/tests.list` are marked `xfail`, and the first two issues
-below give their reasons. No line of `dv/accept.list` is. Each issue below
-gives its reason, and the sign-off notes give the runs behind it.
-
-- `port_reset_uturn`, `port_reset_uturn_pair` and `port_reset_uturn_wdog`
-  (radix 4, both builds) fail. After port reset `ready_o` waits for the
-  input buffer to empty, as the interface notes (Credits and link sessions)
-  state, but packets in it for the port's own output, or for another port
-  reset with it, can leave only in the port's next session. With the
-  watchdog off the port never comes back (`STATUS` 0 and `BUF_STATUS`
-  0x008E0072 in `df2x2` seed 1). With the watchdog on, it drains the backlog
-  and the port comes back over 1,100 cycles after the clear, having
-  discarded good packets.
-- `ds_credits_max` (radix 4, both builds) fails. The output's assertion
-  `load_range_a` fires at the first link-up with `DS_CREDITS` at
-  0x01FF00FF.
+No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`. Each issue
+below gives its reason, and the sign-off notes give the runs behind it.
 
 - The radix-64 runs and the `make synth` figures predate several RTL
   changes (sign-off notes, Acceptance runs at radix 64).

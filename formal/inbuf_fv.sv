@@ -23,11 +23,13 @@ module okr_inbuf_fv
 
   // RESET
   // The initial value is formal-only. It holds reset in the first cycle and never again.
+  // The unit releases its registers one cycle later through its reset stage, and the
+  // models and checks here release with them.
   logic started_q = 1'b0;
   logic rst_ni;
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
-  assign rst_ni = started_q;
+  assign rst_ni = u_dut.rst_n;
 
   // DESIGN
   // Every input is left free: the ownership bitmap and the free lists must stay exact
@@ -48,7 +50,7 @@ module okr_inbuf_fv
       .Slots  (Slots)
   ) u_dut (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (started_q),
       .wr_i           (wr_i),
       .rel_i          (rel_i),
       .disc_i         (disc_i),

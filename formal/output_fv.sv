@@ -14,11 +14,13 @@ module okr_output_fv
 
   // RESET
   // The initial value is formal-only. It holds reset in the first cycle and never again.
+  // The unit releases its registers one cycle later through its reset stage, and the
+  // models and checks here release with them.
   logic started_q = 1'b0;
   logic rst_ni;
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
-  assign rst_ni = started_q;
+  assign rst_ni = u_dut.rst_n;
 
   // DESIGN
   vc_credit_t   [MaxRows-1:0] col_credit;
@@ -36,7 +38,7 @@ module okr_output_fv
       .NumRows(NumRows)
   ) u_dut (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (started_q),
       .col_i            (col_i),
       .col_credit_o     (col_credit),
       .tx_flit_o        (tx_flit),

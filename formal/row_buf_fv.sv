@@ -21,11 +21,13 @@ module okr_row_buf_fv
 
   // RESET
   // The initial value is formal-only. It holds reset in the first cycle and never again.
+  // The unit releases its registers one cycle later through its reset stage, and the
+  // models and checks here release with them.
   logic started_q = 1'b0;
   logic rst_ni;
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
-  assign rst_ni = started_q;
+  assign rst_ni = u_dut.rst_n;
 
   // ROW BUS
   // Every flit carries its sequence number within its VC and a copy of its marks and
@@ -60,7 +62,7 @@ module okr_row_buf_fv
 
   okr_row_buf u_dut (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (started_q),
       .my_col_i    ('0),
       .now_i       (now_i),
       .row_i       (row),

@@ -21,11 +21,13 @@ module okr_sw_alloc_fv
 
   // RESET
   // The initial value is formal-only. It holds reset in the first cycle and never again.
+  // The unit releases its registers one cycle later through its reset stage, and the
+  // models and checks here release with them.
   logic started_q = 1'b0;
   logic rst_ni;
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
-  assign rst_ni = started_q;
+  assign rst_ni = u_dut.rst_n;
 
   // DESIGN
   logic [NumCols-1:0]              grant;
@@ -37,7 +39,7 @@ module okr_sw_alloc_fv
       .NumCols(NumCols)
   ) u_dut (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (started_q),
       .head_valid_i(head_valid_i),
       .head_side_i (head_side_i),
       .head_key_i  (head_key_i),

@@ -31,6 +31,18 @@ module okr_csr #(
 
   `include "okr_assert.svh"
 
+  // RESET STAGE
+  // The release passes one flop here, so the reset tree of the unit starts and ends inside it.
+  logic rst_n;
+
+  okr_reset_sync #(
+      .Stages(1)
+  ) u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // CONSTANTS
   localparam logic [31:0] IdValue = 32'h4F4B_5210;  // "OKR", version 1.0
   localparam logic [31:0] IrqMask = 32'h801F_FFFE;  // causes 1 to 20 and record lost
@@ -392,8 +404,8 @@ module okr_csr #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q       <= StIdle;
       pready_q      <= 1'b0;
       pslverr_q     <= 1'b0;
@@ -464,8 +476,8 @@ module okr_csr #(
     gcfg_d.roles       = roles_all;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       gcfg_q <= '0;
     end else begin
       gcfg_q <= gcfg_d;
@@ -480,7 +492,7 @@ module okr_csr #(
       .Depth   (LogDepth)
   ) u_err_log (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .log_i       (log_i),
       .log_pop_o   (log_pop_o),
       .log_lost_i  (log_lost_i),
@@ -515,8 +527,8 @@ module okr_csr #(
   // ASSERTIONS
   logic outstanding_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       outstanding_q <= 1'b0;
     end else if (req_o.valid) begin
       outstanding_q <= 1'b1;

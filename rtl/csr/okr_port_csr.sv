@@ -24,6 +24,18 @@ module okr_port_csr (
 
   `include "okr_assert.svh"
 
+  // RESET STAGE
+  // The release passes one flop here, so the reset tree of the unit starts and ends inside it.
+  logic rst_n;
+
+  okr_reset_sync #(
+      .Stages(1)
+  ) u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   // CONSTANTS
   localparam int unsigned NumErrSources = 4;
   localparam int unsigned NumTraffic = 4;
@@ -112,8 +124,8 @@ module okr_port_csr (
   logic     [      4:0] cause_index;
   logic     [      1:0] traffic_index;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       req_q <= '0;
     end else begin
       req_q <= req_i;
@@ -226,8 +238,8 @@ module okr_port_csr (
 
   assign reg_write = port_access && req_q.write && !reg_error;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       port_reset_q   <= 1'b1;
       legal_vcs_q    <= '1;
       dest_limit_q   <= '1;
@@ -299,8 +311,8 @@ module okr_port_csr (
   assign traffic_events[TrafficTxPkts]  = events_q.tx_pkt;
   assign traffic_events[TrafficTxFlits] = events_q.tx_flit;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       events_q     <= '0;
       cause_seen_q <= '0;
       for (int n = 1; n < NumCauses; n++) begin
@@ -347,8 +359,8 @@ module okr_port_csr (
   assign table_sel   = req_q.addr[12] ? (req_q.addr[8] ? TableTerm : TableSwitch) : TableGroup;
   assign table_index = req_q.addr[12] ? TableIdxW'(req_q.addr[7:2]) : req_q.addr[11:2];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       tbl_wr_q     <= '0;
       tbl_rd_q     <= '0;
       rd_pending_q <= 1'b0;
@@ -391,8 +403,8 @@ module okr_port_csr (
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rsp_q <= '0;
     end else begin
       rsp_q <= rsp_d;
@@ -417,8 +429,8 @@ module okr_port_csr (
   tile_lost_t                     lost_now;
   tile_lost_t                     lost_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       err_q <= '0;
     end else begin
       err_q <= err_i;
@@ -438,7 +450,7 @@ module okr_port_csr (
       .N(NumErrSources)
   ) u_err_arb (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .req_i    (err_request),
       .advance_i(slot_free),
       .grant_o  (err_grant),
@@ -475,8 +487,8 @@ module okr_port_csr (
     lost_now = lost_now - TileLostW'(take);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       log_q  <= '0;
       lost_q <= '0;
     end else begin

@@ -27,6 +27,18 @@ module okr_inbuf #(
 
   `include "okr_assert.svh"
 
+  // RESET STAGE
+  // The release passes one flop here, so the reset tree of the unit starts and ends inside it.
+  logic rst_n;
+
+  okr_reset_sync #(
+      .Stages(1)
+  ) u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned ColIdxW = $clog2(NumCols);
   localparam int unsigned QueueCount = NumVcs * NumCols;
   localparam int unsigned QueueIdxW = VcW + ColIdxW;
@@ -92,8 +104,8 @@ module okr_inbuf #(
   assign alloc   = wr_i.valid && bank_has_free[wr_bank];
   assign wr_slot = SlotW'({wr_bank, bank_free_idx[wr_bank]});
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       wr_bank_last_q <= '0;
     end else if (alloc) begin
       wr_bank_last_q <= wr_bank;
@@ -172,7 +184,7 @@ module okr_inbuf #(
         .Depth(BankSize)
     ) u_free_list (
         .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
+        .rst_ni    (rst_n),
         .pop_i     (alloc && wr_bank == BankW'(b)),
         .pop_idx_o (bank_free_idx[b]),
         .push_i    (push),
@@ -205,8 +217,8 @@ module okr_inbuf #(
     occupancy_kept = occupancy_q - OccW'(free_ok[0]) - OccW'(free_ok[1]);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       owned_q     <= '0;
       occupancy_q <= '0;
     end else begin
@@ -228,8 +240,8 @@ module okr_inbuf #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       residue_q       <= '0;
       residue_count_q <= '0;
     end else if (session_start_i) begin
@@ -277,8 +289,8 @@ module okr_inbuf #(
   assign close_head = wr_starts ? wr_slot : open_head_q[wr_i.vc];
   assign close_len = wr_starts ? LenW'(1) : open_len_q[wr_i.vc] + 1'b1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       open_valid_q <= '0;
       open_head_q  <= '0;
       open_tail_q  <= '0;
@@ -318,8 +330,8 @@ module okr_inbuf #(
   assign now_epoch = now_i[TimeW-1-:EpochW];
   assign close_old = !wr_starts && open_old_q[wr_i.vc];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       open_epoch_q <= '0;
       open_old_q   <= '0;
     end else begin
@@ -353,7 +365,7 @@ module okr_inbuf #(
         .Width(ClosedW)
     ) u_closed (
         .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
+        .rst_ni     (rst_n),
         .in_valid_i (closed_push[v]),
         .in_ready_o (closed_ready[v]),
         .in_data_i  ({close_head, wr_slot, close_len, close_old}),
@@ -396,7 +408,7 @@ module okr_inbuf #(
 
   okr_inbuf_walker u_walker (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .append_i     (disc_i.valid),
       .append_vc_i  (disc_i.vc),
       .append_head_i(disc_head),
@@ -421,7 +433,7 @@ module okr_inbuf #(
       .NumCols(NumCols)
   ) u_sched (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .append_i      (rel_i.valid),
       .append_queue_i(rel_queue),
       .append_head_i (rel_head),
@@ -502,8 +514,8 @@ module okr_inbuf #(
   logic [LenW-1:0] out_len;
   logic [TimeW-1:0] out_arrival;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       out_valid_q <= 1'b0;
       out_slot_q  <= '0;
       out_queue_q <= '0;
@@ -548,8 +560,8 @@ module okr_inbuf #(
   assign rel_age = now_i - rel_i.desc.arrival;
   assign rel_old = rel_age[TimeW-1] || rel_open_old;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       slot_epoch_q <= '0;
       slot_old_q   <= '0;
       cur_old_q    <= '0;
@@ -579,8 +591,8 @@ module okr_inbuf #(
   flit_side_t row_side_q;
   logic [FlitW-1:0] row_data_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       row_valid_q <= 1'b0;
       row_side_q  <= '0;
     end else begin
@@ -619,8 +631,8 @@ module okr_inbuf #(
   assign leak_fire = leak_idle && !leak_done_q && cfg_i.leak_timeout != '0
       && leak_count_q + 1'b1 == cfg_i.leak_timeout;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       leak_count_q <= '0;
       leak_done_q  <= 1'b0;
     end else if (!leak_idle) begin
@@ -668,8 +680,8 @@ module okr_inbuf #(
                  UnitLostW'(double_free[1]) + UnitLostW'(leak_fire) - UnitLostW'(err_d.valid);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       events_q <= '0;
       err_q    <= '0;
     end else begin
@@ -768,8 +780,8 @@ module okr_inbuf #(
   assign check_row_floor = check_row_age < CycleW'(512) ? check_row_age : CycleW'(512);
   assign check_row_rank = now_i - row_side_q.arrival;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       check_cycle_q    <= '0;
       check_open_q     <= '0;
       check_push_ptr_q <= '0;

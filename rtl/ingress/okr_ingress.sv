@@ -30,6 +30,18 @@ module okr_ingress
 
   `include "okr_assert.svh"
 
+  // RESET STAGE
+  // The release passes one flop here, so the reset tree of the unit starts and ends inside it.
+  logic rst_n;
+
+  okr_reset_sync #(
+      .Stages(1)
+  ) u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned DestLowW = DetailW - VcW;
   localparam int unsigned ErrDepth = 4;
   localparam int unsigned ErrPtrW = $clog2(ErrDepth);
@@ -81,8 +93,8 @@ module okr_ingress
 
   assign rx_hdr = pkt_hdr_t'(rx_flit_i.data[HdrW-1:0]);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rx_valid_q   <= 1'b0;
       rx_first_q   <= 1'b0;
       rx_last_q    <= 1'b0;
@@ -136,8 +148,8 @@ module okr_ingress
   assign ready_d = !cfg_i.port_reset && (session_now || (!session_q && (ready_q ||
                    (!tx_discard_busy_i && (!reset_wait_q || (ibuf_empty_i && !order_busy))))));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       session_q    <= 1'b0;
       armed_q      <= 1'b0;
       ready_q      <= 1'b0;
@@ -327,8 +339,8 @@ module okr_ingress
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       state_q   <= {NumVcs{VcClosed}};
       framing_q <= '0;
       flits_q   <= '0;
@@ -363,7 +375,7 @@ module okr_ingress
       .DestLowW(DestLowW)
   ) u_order (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .acc_i        (write),
       .acc_vc_i     (rx_vc_q),
       .acc_first_i  (rx_first_q),
@@ -392,7 +404,7 @@ module okr_ingress
 
   okr_rx_acct u_acct (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .session_i     (session_now),
       .start_i       (session_start),
       .wr_valid_i    (write),
@@ -409,7 +421,7 @@ module okr_ingress
 
   okr_rx_credit u_credit (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .session_i      (session_now),
       .start_i        (session_start),
       .drop_i         (drop_credit),
@@ -440,8 +452,8 @@ module okr_ingress
     events_d.rx_flit = active;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       events_q <= '0;
     end else begin
       events_q <= events_d;
@@ -478,8 +490,8 @@ module okr_ingress
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       err_wr_q    <= '0;
       err_rd_q    <= '0;
       err_count_q <= '0;
@@ -518,8 +530,8 @@ module okr_ingress
   logic [NumVcs-1:0][UpW-1:0] upstream_q;
   logic [NumVcs-1:0][UpW-1:0] returning;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       for (int v = 0; v < NumVcs; v++) begin
         upstream_q[v] <= UpW'(VcReserve) + ((v == 0) ? UpW'(SharedSlots) : '0);
       end

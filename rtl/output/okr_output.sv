@@ -25,6 +25,18 @@ module okr_output #(
 
   `include "okr_assert.svh"
 
+  // RESET STAGE
+  // The release passes one flop here, so the reset tree of the unit starts and ends inside it.
+  logic rst_n;
+
+  okr_reset_sync #(
+      .Stages(1)
+  ) u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned AvailW = OccW + 1;
   localparam int unsigned RowIdxW = (NumRows > 1) ? $clog2(NumRows) : 1;
   localparam int unsigned BufOccW = SwBufIdxW + 1;
@@ -48,8 +60,8 @@ module okr_output #(
   assign link_rise  = armed_q && link_up_q && !session_q && !port_reset;
   assign session_d  = (session_q || link_rise) && link_up_q && !port_reset;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       link_up_q <= 1'b0;
       session_q <= 1'b0;
       armed_q   <= 1'b0;
@@ -85,7 +97,7 @@ module okr_output #(
   for (genvar r = 0; r < NumRows; r++) begin : gen_col_buf
     okr_col_buf u_col_buf (
         .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
+        .rst_ni       (rst_n),
         .col_i        (col_i[r]),
         .col_credit_o (col_credit_o[r]),
         .start_vis_o  (start_vis[r]),
@@ -166,7 +178,7 @@ module okr_output #(
         .AvailW (AvailW)
     ) u_vc_alloc (
         .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
+        .rst_ni          (rst_n),
         .start_vis_i     (vc_start_vis[v]),
         .start_len_i     (vc_start_len[v]),
         .flit_rdy_i      (vc_flit_rdy[v]),
@@ -218,7 +230,7 @@ module okr_output #(
       .N(NumVcs)
   ) u_waiter_arb (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .req_i    (start_short),
       .advance_i(!waiter_valid_q),
       .grant_o  (waiter_pick),
@@ -235,8 +247,8 @@ module okr_output #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       waiter_valid_q <= 1'b0;
       waiter_vc_q    <= '0;
     end else if (waiter_valid_q) begin
@@ -276,7 +288,7 @@ module okr_output #(
       .N(NumVcs)
   ) u_start_arb (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .req_i    (start_req),
       .advance_i(1'b1),
       .grant_o  (start_grant),
@@ -292,7 +304,7 @@ module okr_output #(
       .AvailW(AvailW)
   ) u_tx_credit (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .tx_credit_i   (tx_credit_i),
       .accept_i      (link_up_q && session_q),
       .reload_i      (link_rise),
@@ -335,8 +347,8 @@ module okr_output #(
   end
 
   // Count of the return that the credit unit shows in returned, a cycle after the pins
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       return_count_q <= '0;
     end else begin
       return_count_q <= tx_credit_i.count;
@@ -345,7 +357,7 @@ module okr_output #(
 
   okr_tx_wdog u_tx_wdog (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .timeout_i     (cfg_i.wdog_timeout),
       .restart_i     (link_rise || port_reset),
       .clear_i       (cfg_i.drain_clear),
@@ -388,7 +400,7 @@ module okr_output #(
       .Build(Build)
   ) u_link_arb (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
+      .rst_ni  (rst_n),
       .req_i   (link_req),
       .weight_i(gcfg_i.clos_weight),
       .grant_o (link_grant),
@@ -436,7 +448,7 @@ module okr_output #(
         .N(NumVcs)
     ) u_disc_arb (
         .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
+        .rst_ni   (rst_n),
         .req_i    (row_disc_req[r]),
         .advance_i(!row_link[r]),
         .grant_o  (row_disc_pick[r]),
@@ -462,8 +474,8 @@ module okr_output #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       disc_turn_q <= '0;
     end else begin
       disc_turn_q <= row_disc_any & row_link;
@@ -484,8 +496,8 @@ module okr_output #(
   logic [   LenW-1:0] rd_len_q;
   logic [   RamW-1:0] rd_entry;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rd_valid_q <= 1'b0;
       rd_live_q  <= 1'b0;
       rd_vc_q    <= '0;
@@ -516,7 +528,7 @@ module okr_output #(
 
   okr_tx_queue u_tx_queue (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .push_i           (rd_valid_q),
       .push_live_i      (rd_live_q),
       .push_vc_i        (rd_vc_q),
@@ -562,8 +574,8 @@ module okr_output #(
         CntW'(drop_port_reset);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       events_o <= '0;
     end else begin
       events_o                          <= '0;
@@ -586,8 +598,8 @@ module okr_output #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       col_occupancy_o <= '0;
     end else begin
       col_occupancy_o <= occupancy_sum;
@@ -660,8 +672,8 @@ module okr_output #(
   logic stale_link_q;
   logic reset_ended_q;  // the last session ended by port reset on a link still up
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       stale_link_q  <= 1'b0;
       reset_ended_q <= 1'b0;
     end else begin
@@ -686,8 +698,8 @@ module okr_output #(
   // reset leaves its VC open until the next session.
   logic [NumVcs-1:0] tx_open_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       tx_open_q <= '0;
     end else if (!link_up_i || port_reset) begin
       tx_open_q <= '0;
@@ -704,8 +716,8 @@ module okr_output #(
   localparam int unsigned DiscWaitW = $clog2(DiscBound + 1);
   logic [NumRows-1:0][NumVcs-1:0][DiscWaitW-1:0] disc_wait_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       disc_wait_q <= '0;
     end else begin
       for (int r = 0; r < NumRows; r++) begin

@@ -17,6 +17,18 @@ module okr_congestion #(
 
   import okr_pkg::*;
 
+  // RESET STAGE
+  // The release passes one flop here, so the reset tree of the unit starts and ends inside it.
+  logic rst_n;
+
+  okr_reset_sync #(
+      .Stages(1)
+  ) u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned LoadW = 11;
 
   logic [LoadW-1:0] load;
@@ -63,8 +75,8 @@ module okr_congestion #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       level_q   <= '0;
       col_vec_q <= '0;
       levels_q  <= '0;

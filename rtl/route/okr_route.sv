@@ -23,6 +23,18 @@ module okr_route #(
 
   `include "okr_assert.svh"
 
+  // RESET STAGE
+  // The release passes one flop here, so the reset tree of the unit starts and ends inside it.
+  logic rst_n;
+
+  okr_reset_sync #(
+      .Stages(1)
+  ) u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   import okr_pkg::*;
 
   localparam int unsigned NumPorts = NumRows * NumCols;
@@ -154,8 +166,8 @@ module okr_route #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       lfsr_q   <= LfsrW'(1);
       seeded_q <= 1'b0;
     end else if (!seeded_q) begin
@@ -258,8 +270,8 @@ module okr_route #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       draw_rank_q <= '0;
     end else begin
       draw_rank_q <= draw_rank_d;
@@ -301,7 +313,7 @@ module okr_route #(
       .NumStages(NumStages)
   ) u_store (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .gcfg_i        (gcfg_i),
       .lookup_i      (s1_q.valid && use_table),
       .lookup_table_i(table_sel),
@@ -335,7 +347,7 @@ module okr_route #(
       .NumPicks(NumPicks)
   ) u_pick (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .mask_i (pick_mask),
       .count_o(pick_count),
       .rank_i (s2_q.rank),
@@ -587,8 +599,8 @@ module okr_route #(
   end
 
   // PIPELINE REGISTERS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       s1_q     <= '0;
       s2_q     <= '0;
       s3_q     <= '0;

@@ -20,6 +20,18 @@ module okr_row_buf
 
   `include "okr_assert.svh"
 
+  // RESET STAGE
+  // The release passes one flop here, so the reset tree of the unit starts and ends inside it.
+  logic rst_n;
+
+  okr_reset_sync #(
+      .Stages(1)
+  ) u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned PtrW = $clog2(VcDepth);
   localparam int unsigned EntryIdxW = SwBufIdxW;
 
@@ -33,8 +45,8 @@ module okr_row_buf
   assign accept = row_i.valid && (row_i.side.out_col == my_col_i);
   assign in_vc  = in_side_q.out_vc;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       in_valid_q <= 1'b0;
     end else begin
       in_valid_q <= accept;
@@ -62,8 +74,8 @@ module okr_row_buf
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q  <= '0;
@@ -145,8 +157,8 @@ module okr_row_buf
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       side_old_q <= '0;
     end else begin
       for (int e = 0; e < SwBufEntries; e++) begin
@@ -204,8 +216,8 @@ module okr_row_buf
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       head_valid_q <= '0;
     end else begin
       for (int v = 0; v < NumVcs; v++) begin
@@ -246,8 +258,8 @@ module okr_row_buf
   flit_side_t                 out_side_q;
   logic       [    FlitW-1:0] rd_data;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rd_valid_q  <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
@@ -284,8 +296,8 @@ module okr_row_buf
   assign flit_o.data  = rd_data;
 
   // ROW CREDIT
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       credit_o <= '0;
     end else begin
       credit_o.valid <= grant_i;

@@ -19,6 +19,18 @@ module okr_sw_alloc
 
   `include "okr_assert.svh"
 
+  // RESET STAGE
+  // The release passes one flop here, so the reset tree of the unit starts and ends inside it.
+  logic rst_n;
+
+  okr_reset_sync #(
+      .Stages(1)
+  ) u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
   localparam int unsigned RowSelW = $clog2(NumRows);
 
   // A request that has lost UrgentWait cycles in a row beats every request that has not.
@@ -31,8 +43,8 @@ module okr_sw_alloc
   // COLUMN CREDIT INPUT REGISTER
   vc_credit_t [NumRows-1:0] col_credit_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       col_credit_q <= '0;
     end else begin
       col_credit_q <= col_credit_i;
@@ -103,7 +115,7 @@ module okr_sw_alloc
         .KeyW(KeyW)
     ) u_arb (
         .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
+        .rst_ni   (rst_n),
         .req_i    (eligible[b]),
         .urgent_i (urgent[b]),
         .key_i    (head_key_i[b]),
@@ -153,7 +165,7 @@ module okr_sw_alloc
         .KeyW(KeyW)
     ) u_arb (
         .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
+        .rst_ni   (rst_n),
         .req_i    (col_req[r]),
         .urgent_i (pick_urgent),
         .key_i    (pick_key),
@@ -199,8 +211,8 @@ module okr_sw_alloc
   end
 
   // COLUMN CREDITS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       for (int r = 0; r < NumRows; r++) begin
         for (int v = 0; v < NumVcs; v++) begin
           credit_count_q[r][v] <= VcDepthW'(VcDepth);
@@ -254,8 +266,8 @@ module okr_sw_alloc
   // COLUMN VC LOCKS
   // With no waiter the tail's grant clears the lock, so any header, including the next one
   // of the same row buffer, can take it in the following cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       lock_valid_q <= '0;
       lock_owner_q <= '0;
     end else begin
@@ -276,8 +288,8 @@ module okr_sw_alloc
   end
 
   // WAIT COUNTERS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       wait_q <= '0;
     end else begin
       for (int b = 0; b < NumCols; b++) begin
@@ -347,8 +359,8 @@ module okr_sw_alloc
   localparam int unsigned BoundW = $clog2(GrantBound + 2);
   logic [NumCols-1:0][NumVcs-1:0][BoundW-1:0] lost_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       lost_q <= '0;
     end else begin
       for (int b = 0; b < NumCols; b++) begin
@@ -375,8 +387,8 @@ module okr_sw_alloc
   localparam int unsigned PassW = $clog2(NumCols + 1);
   logic [NumCols-1:0][NumVcs-1:0][PassW-1:0] lock_passed_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       lock_passed_q <= '0;
     end else begin
       for (int b = 0; b < NumCols; b++) begin
@@ -406,8 +418,8 @@ module okr_sw_alloc
   logic [NumRows-1:0][NumVcs-1:0] handed_q;
   logic [NumRows-1:0][NumVcs-1:0] handed_head_ok;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       handed_q <= '0;
     end else begin
       for (int r = 0; r < NumRows; r++) begin

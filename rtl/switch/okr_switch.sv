@@ -17,6 +17,19 @@ module okr_switch #(
 
   `include "okr_assert.svh"
 
+  // RESET STAGE
+  // The row buffers and the allocator take rst_ni into stages of their own. The crossbar
+  // selects take this one, so they leave reset in the same cycle.
+  logic rst_xbar_n;
+
+  okr_reset_sync #(
+      .Stages(1)
+  ) u_reset_xbar (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_xbar_n)
+  );
+
   // ROW BUFFERS
   logic       [NumCols-1:0][NumVcs-1:0]            head_valid;
   flit_side_t [NumCols-1:0][NumVcs-1:0]            head_side;
@@ -70,8 +83,8 @@ module okr_switch #(
   logic [NumRows-1:0][NumCols-1:0] sel_read_q;
   logic [NumRows-1:0][NumCols-1:0] sel_out_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_xbar_n) begin
+    if (!rst_xbar_n) begin
       sel_read_q <= '0;
       sel_out_q  <= '0;
     end else begin
@@ -131,8 +144,8 @@ module okr_switch #(
   logic [NumRows-1:0][NumVcs-1:0]              open_q;
   logic [NumRows-1:0][NumVcs-1:0][NumCols-1:0] source_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_xbar_n) begin
+    if (!rst_xbar_n) begin
       open_q   <= '0;
       source_q <= '0;
     end else begin

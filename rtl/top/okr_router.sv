@@ -38,12 +38,34 @@ module okr_router
   end
 
   // RESET
+  // Release is pipelined so that every timing run sees each segment whole. The tiles and
+  // the CSR block each add a stage and then one per unit, so the glue registers take two.
   logic rst_n;
+  logic rst_csr_n;
+  logic rst_glue_n;
 
-  okr_reset_sync u_reset_sync (
+  okr_reset_sync #(
+      .Stages(2)
+  ) u_reset_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_n)
+  );
+
+  okr_reset_sync #(
+      .Stages(1)
+  ) u_reset_csr (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .rst_no(rst_csr_n)
+  );
+
+  okr_reset_sync #(
+      .Stages(1)
+  ) u_reset_glue (
+      .clk_i (clk_i),
+      .rst_ni(rst_csr_n),
+      .rst_no(rst_glue_n)
   );
 
   // CSR BLOCK
@@ -61,7 +83,7 @@ module okr_router
       .NumCols(NumCols)
   ) u_csr (
       .clk_i       (clk_i),
-      .rst_ni      (rst_n),
+      .rst_ni      (rst_csr_n),
       .psel_i      (psel_i),
       .penable_i   (penable_i),
       .pwrite_i    (pwrite_i),
@@ -187,8 +209,8 @@ module okr_router
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_glue_n) begin
+    if (!rst_glue_n) begin
       csr_rsp_q <= '0;
       cause_seen_q <= '0;
       log_lost_q <= '0;
@@ -203,19 +225,41 @@ module okr_router
 `ifndef OKR_NO_ASSERT
   logic [NumPorts-1:0] rsp_valid;
 
-  // The assertion macros name rst_ni, and the tiles run on the synchronized reset.
+  // The assertion macros name rst_ni, and the tile responses leave reset with rst_glue_n.
   for (genvar port = 0; port < NumPorts; port++) begin : g_rsp_check
     assign rsp_valid[port] = tile_rsp[port].valid;
 
     // A tile that does not answer drives zero, or the OR merge would corrupt the answer.
     rsp_idle_zero_a :
-    assert property (@(posedge clk_i) disable iff (!rst_n) !tile_rsp[port].valid |-> (tile_rsp[port] == '0))
+    assert property (@(posedge clk_i) disable iff (!rst_glue_n) !tile_rsp[port].valid |-> (tile_rsp[port] == '0))
     else $error("%m: tile %0d drove response data without valid", port);
   end
 
   tile_rsp_single_a :
-  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(rsp_valid))
+  assert property (@(posedge clk_i) disable iff (!rst_glue_n) $onehot0(rsp_valid))
   else $error("%m: more than one tile answered a CSR request");
+
+  // RESET RELEASE
+  // Each stage must release a fixed number of cycles after rst_ni rises and clear with it.
+  // Every tile checks its own stages against the rst_n it takes from here, so together these
+  // show that every register of the router leaves reset in the same cycle.
+  logic [3:0] rst_seen_q;  // rst_ni in the last four cycles, newest in bit 0
+
+  always_ff @(posedge clk_i) begin
+    rst_seen_q <= {rst_seen_q[2:0], rst_ni};
+  end
+
+  sync_release_a :
+  assert property (@(posedge clk_i) rst_n == (rst_ni && (&rst_seen_q[1:0])))
+  else $error("%m: synchronized reset out of step with rst_ni");
+
+  csr_stage_release_a :
+  assert property (@(posedge clk_i) rst_csr_n == (rst_ni && (&rst_seen_q[2:0])))
+  else $error("%m: CSR reset stage out of step with rst_ni");
+
+  glue_stage_release_a :
+  assert property (@(posedge clk_i) {rst_glue_n, u_csr.rst_n} == {2{rst_ni && (&rst_seen_q)}})
+  else $error("%m: glue or CSR block reset stage out of step with rst_ni");
 `endif
 
 endmodule

@@ -46,13 +46,35 @@ module okr_tile
 
   `include "okr_assert.svh"
 
+  // RESET STAGES
+  // The units take rst_n into a stage of their own, so the registers of the tile take a
+  // second stage here and leave reset in the same cycle as the units.
+  logic rst_n;
+  logic rst_local_n;
+
+  okr_reset_sync #(
+      .Stages(1)
+  ) u_reset_tile (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  okr_reset_sync #(
+      .Stages(1)
+  ) u_reset_local (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .rst_no(rst_local_n)
+  );
+
   // CONFIGURATION REGISTER
   // The global configuration crosses the array, so it is registered here like every other
   // signal that arrives from outside the tile.
   glob_cfg_t gcfg_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_local_n) begin
+    if (!rst_local_n) begin
       gcfg_q <= '0;
     end else begin
       gcfg_q <= gcfg_i;
@@ -60,11 +82,12 @@ module okr_tile
   end
 
   // TIMESTAMP
-  // Every tile leaves reset in the same cycle, so all copies of the count agree.
+  // Every tile leaves reset in the same cycle, so all copies of the count agree. The release
+  // assertions below check the depth of every stage.
   logic [TimeW-1:0] now_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_local_n) begin
+    if (!rst_local_n) begin
       now_q <= '0;
     end else begin
       now_q <= now_q + 1'b1;
@@ -111,7 +134,7 @@ module okr_tile
       .Build(Build)
   ) u_ingress (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .rx_flit_i        (rx_flit_i),
       .link_up_i        (link_up_i),
       .ready_o          (ready_o),
@@ -142,7 +165,7 @@ module okr_tile
       .NumCols(NumCols)
   ) u_inbuf (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .wr_i           (ibuf_wr),
       .rel_i          (ibuf_rel),
       .disc_i         (ibuf_disc),
@@ -171,7 +194,7 @@ module okr_tile
       .NumCols(NumCols)
   ) u_route (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .port_num_i    (port_num_i),
       .gcfg_i        (gcfg_q),
       .cfg_i         (cfg),
@@ -196,7 +219,7 @@ module okr_tile
       .NumCols(NumCols)
   ) u_congestion (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .gcfg_i         (gcfg_q),
       .credits_used_i (tx_credits_used),
       .col_occupancy_i(col_occupancy),
@@ -213,7 +236,7 @@ module okr_tile
       .NumCols(NumCols)
   ) u_switch (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .my_col_i    (my_col_i),
       .now_i       (now_q),
       .row_i       (row_i),
@@ -231,7 +254,7 @@ module okr_tile
       .NumRows(NumRows)
   ) u_output (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .col_i            (col_i),
       .col_credit_o     (col_credit_o),
       .tx_flit_o        (tx_flit_o),
@@ -267,7 +290,7 @@ module okr_tile
   // PORT REGISTERS, COUNTERS AND LOG SLOT
   okr_port_csr u_port_csr (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .port_num_i    (port_num_i),
       .gcfg_i        (gcfg_q),
       .req_i         (csr_req_i),
@@ -346,6 +369,40 @@ module okr_tile
   for (genvar col = NumCols; col < MaxCols; col++) begin : g_unused_col
     `OKR_ASSERT(row_credit_unused_idle_a, !row_credit_o[col].valid)
   end
+
+  // RESET RELEASE
+  // The tile stage releases one cycle after rst_ni rises and every stage behind it two, so
+  // each register of the tile leaves reset in the same cycle. They clear with rst_ni.
+  localparam int unsigned InnerStages = 9 + NumCols;
+
+  logic [1:0] rst_seen_q;  // rst_ni in the last two cycles, newest in bit 0
+  logic [InnerStages-1:0] inner_rst_n;
+
+  always_ff @(posedge clk_i) begin
+    rst_seen_q <= {rst_seen_q[0], rst_ni};
+  end
+
+  assign inner_rst_n[0] = rst_local_n;
+  assign inner_rst_n[1] = u_ingress.rst_n;
+  assign inner_rst_n[2] = u_inbuf.rst_n;
+  assign inner_rst_n[3] = u_route.rst_n;
+  assign inner_rst_n[4] = u_congestion.rst_n;
+  assign inner_rst_n[5] = u_output.rst_n;
+  assign inner_rst_n[6] = u_port_csr.rst_n;
+  assign inner_rst_n[7] = u_switch.rst_xbar_n;
+  assign inner_rst_n[8] = u_switch.u_alloc.rst_n;
+
+  for (genvar col = 0; col < NumCols; col++) begin : g_row_buf_reset
+    assign inner_rst_n[9+col] = u_switch.gen_row_buf[col].u_row_buf.rst_n;
+  end
+
+  tile_stage_release_a :
+  assert property (@(posedge clk_i) rst_n == (rst_ni && rst_seen_q[0]))
+  else $error("%m: tile reset stage out of step with rst_ni");
+
+  inner_stage_release_a :
+  assert property (@(posedge clk_i) inner_rst_n == {InnerStages{rst_ni && (&rst_seen_q)}})
+  else $error("%m: unit reset stages out of step with rst_ni: %b", inner_rst_n);
 `endif
 
 endmodule

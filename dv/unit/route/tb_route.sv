@@ -1818,7 +1818,8 @@ module tb_route #(
       if (round % 3 == 1) table_read(TableTerm, below(64));
 
       // Reset is raised between clock edges and released at a falling edge, and the first
-      // access goes in the first cycle after the release.
+      // access goes in the first cycle after the release. The unit's reset stage releases its
+      // registers one cycle after rst_ni rises.
       #2;
       rst_n = 1'b0;
       req = '0;
@@ -1826,6 +1827,7 @@ module tb_route #(
       tbl_rd = '0;
       repeat (2 + below(3)) @(negedge clk);
       rst_n = 1'b1;
+      @(negedge clk);
       index = below(64);
       case (round % 3)
         0: req = make_req(dest_for(TableTerm, index, int'(rnd())), 0, below(4), below(2), 1'b1);

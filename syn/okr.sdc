@@ -93,10 +93,20 @@ if {[llength $okr_coordinates] > 0} {
 }
 
 # RESET
-# A tile's reset comes from the synchronizer register at the top, across the array.
-# In the block that holds the synchronizer, rst_ni is asynchronous and reaches only
-# the synchronizer, so it is not timed.
+# Release passes one flop per level: the synchronizer at the top, a stage at the input of
+# each tile and of the CSR block, and a stage at the input of each unit. So rst_ni of a
+# block reaches only reset stage flops, which is checked here, and its budget covers the
+# stage before it, across the array or across the tile. The tree behind a unit's own stage
+# lies wholly inside the unit and is timed by its layout.
+foreach pin [get_pins -quiet -of_objects [get_nets -quiet rst_ni]] {
+  if {![string match *u_reset_* [get_full_name $pin]]} {
+    error "rst_ni reaches [get_full_name $pin], which is not a reset stage"
+  }
+}
 okr_delay input $input_min 1250 {rst_ni}
+
+# At the top, rst_ni is asynchronous and reaches only the two flops of the synchronizer,
+# so it is not timed.
 if {[llength [get_cells -quiet u_reset_sync*]] > 0} {
   set_false_path -from [get_ports rst_ni]
 }

@@ -10,6 +10,44 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# RESET
+# Recovery and removal per corner, from the unit's reset stage through its buffered tree.
+# check_setup does not list set and reset pins, so every one that is not tied off is looked
+# up, and one that no path reaches is untimed.
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {recovery max removal min} {
+    set paths [find_timing_paths -path_group asynchronous -path_delay $delay -scenes $corner \
+      -group_path_count 1]
+    set slack none
+    if {[llength $paths] > 0} {
+      set slack [format %.1f [get_property [lindex $paths 0] slack]]
+    }
+    puts $report "$check $corner $slack"
+  }
+}
+set reset_pins 0
+set untimed 0
+foreach pin [all_registers -async_pins] {
+  if {[sta::pin_sim_logic_value $pin] ne "X"} {
+    continue
+  }
+  incr reset_pins
+  if {[get_property $pin slack_max] eq "INF" || [get_property $pin slack_min] eq "INF"} {
+    incr untimed
+  }
+}
+puts $report "reset pins $reset_pins"
+puts $report "reset untimed $untimed"
+
+# UNCONSTRAINED ENDPOINTS
+set check_file $::env(REPORTS_DIR)/6_okr_check.rpt
+check_setup -verbose -unconstrained_endpoints > $check_file
+set check [open $check_file]
+set unconstrained 0
+regexp {There (?:is|are) (\d+) unconstrained endpoint} [read $check] -> unconstrained
+close $check
+puts $report "unconstrained $unconstrained"
+
 # CELLS AND AREA
 # Fill, tap and other physical-only cells are left out. Area is in square microns.
 set block [ord::get_db_block]

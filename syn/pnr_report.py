@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Cells, area, slack per corner, DRC count and unrouted nets of each block of make pnr."""
+"""Cells, area, slack, reset timing, DRC count and unrouted nets of each block of make pnr."""
 
 import argparse
 import re
@@ -9,7 +9,8 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 STAGE_LOGS = ("1_2_yosys.log", "2_1_floorplan.log", "3_3_place_gp.log", "3_5_place_dp.log",
               "4_1_cts.log", "5_1_grt.log", "5_2_route.log", "6_report.log")
-REPORT_LINE = re.compile(r"^(slack (\w+) (setup|hold)|cells|macros|area|unrouted) (-?\d+(\.\d+)?)$")
+REPORT_LINE = re.compile(r"^(slack (\w+) (setup|hold)|(recovery|removal) (\w+)|cells|macros|area"
+                         r"|unrouted|reset pins|reset untimed|unconstrained) (-?\d+(\.\d+)?|none)$")
 DRC_COUNT = re.compile(r"^\[INFO DRT-0199\]\s+Number of violations = (\d+)\.?$")
 
 
@@ -25,11 +26,17 @@ def read_okr_report(path):
         match = REPORT_LINE.match(line.strip())
         if not match:
             raise ReportError(f"{path}: unparsed line: {line.strip()}")
-        values[match.group(1)] = float(match.group(4))
+        values[match.group(1)] = None if match.group(6) == "none" else float(match.group(6))
     expected = [f"slack {c} {k}" for c in CORNERS for k in ("setup", "hold")]
-    for key in expected + ["cells", "macros", "area", "unrouted"]:
+    expected += [f"{k} {c}" for c in CORNERS for k in ("recovery", "removal")]
+    for key in expected + ["cells", "macros", "area", "unrouted", "reset pins", "reset untimed",
+                           "unconstrained"]:
         if key not in values:
             raise ReportError(f"{path}: no '{key}' line")
+    for key in expected[:4] + ["cells", "macros", "area", "unrouted", "reset pins",
+                               "reset untimed", "unconstrained"]:
+        if values[key] is None:
+            raise ReportError(f"{path}: no value for '{key}'")
     return values
 
 
@@ -55,6 +62,11 @@ def main():
     header = (f"{'block':<12} {'cells':>7} {'macros':>6} {'area/um2':>9} "
               + " ".join(f"{c + ' ' + k:>10}" for c in CORNERS for k in ("setup", "hold"))
               + f" {'DRC':>5} {'unrouted':>8}")
+    reset_header = (f"{'block':<12} {'reset pins':>10} {'untimed':>7} "
+                    + " ".join(f"{c + ' ' + k:>12}" for c in CORNERS
+                               for k in ("recovery", "removal"))
+                    + f" {'unconstrained':>13}")
+    reset_rows = []
     print("LAYOUT, slack in ps")
     print(header)
     for block in args.blocks:
@@ -81,6 +93,24 @@ def main():
             failures.append(f"{block}: {drc} DRC violations")
         if values["unrouted"]:
             failures.append(f"{block}: {int(values['unrouted'])} unrouted nets")
+
+        # Every set and reset pin must be timed, from the unit's reset stage on.
+        resets = [values[f"{k} {c}"] for c in CORNERS for k in ("recovery", "removal")]
+        reset_rows.append(f"{block:<12} {int(values['reset pins']):>10}"
+                          f" {int(values['reset untimed']):>7} "
+                          + " ".join(f"{'none' if s is None else f'{s:.1f}':>12}" for s in resets)
+                          + f" {int(values['unconstrained']):>13}")
+        if values["reset untimed"]:
+            failures.append(f"{block}: {int(values['reset untimed'])} untimed reset pins")
+        if None in resets:
+            failures.append(f"{block}: no recovery or removal check")
+        elif min(resets) < 0:
+            failures.append(f"{block}: negative recovery or removal slack")
+
+    print("\nRESET AND UNCONSTRAINED ENDPOINTS, slack in ps")
+    print(reset_header)
+    for row in reset_rows:
+        print(row)
 
     if failures:
         print("\nFAILED")

@@ -11,7 +11,15 @@ PATH_COUNT = 10
 COUNT_LINE = re.compile(r"^\s+(\d+)\s+(\S+)\s+(\S.*)$")
 STAT_IGNORED = re.compile(
     r"^\s*(\+-+(Local|Count)|\|\s+(\+-|\|)|Chip area for|of which used for|Area for cell type)")
-SLACK_LINE = re.compile(r"^(worst slack max|tns max|worst slack min) (-?\d+(\.\d+)?)$")
+SLACK_LINE = re.compile(
+    r"^(setup worst|setup total|hold worst|recovery worst|removal worst|block reset recovery worst"
+    r"|block reset removal worst) (-?\d+(\.\d+)?|none)$")
+SLACK_KEYS = ("setup worst", "setup total", "hold worst", "recovery worst", "removal worst",
+              "block reset recovery worst", "block reset removal worst")
+RESET_LINE = re.compile(
+    r"^(reset pins|reset pins from rst_ni|reset pins untimed|block reset stages"
+    r"|tile reset setup worst|tile reset hold worst) (-?\d+(\.\d+)?|none)$")
+UNTIMED_LINE = re.compile(r"^untimed (\S+)$")
 CHECK_HEADER = re.compile(r"^Warning: There (is|are) (\d+) (.+)\.$")
 CHECK_ITEM = re.compile(r"^  \S+$")
 FLOP_INSTANCE = re.compile(r"^\s*DFF\w+\s+\\?(\S+?)\$_\w+_\s+\($")
@@ -88,7 +96,12 @@ def largest_flop_arrays(netlist):
     return sorted(groups.items(), key=lambda item: -item[1])
 
 
+def parse_value(text):
+    return None if text == "none" else float(text)
+
+
 def parse_summary(path):
+    """Worst slack per group, None where the group has no path."""
     values = {}
     for line in read_lines(path):
         if not line.strip():
@@ -96,11 +109,38 @@ def parse_summary(path):
         match = SLACK_LINE.match(line.strip())
         if not match:
             raise ReportError(f"{path}: unparsed line: {line.strip()}")
-        values[match.group(1)] = float(match.group(2))
-    for key in ("worst slack max", "tns max", "worst slack min"):
+        values[match.group(1)] = parse_value(match.group(2))
+    for key in SLACK_KEYS:
         if key not in values:
             raise ReportError(f"{path}: no '{key}' line")
+    if values["setup worst"] is None:
+        raise ReportError(f"{path}: no setup path")
     return values
+
+
+def parse_reset(path):
+    """Counts of set and reset pins, the untimed ones, and the slack at the tile reset pins."""
+    values = {}
+    untimed = []
+    for line in read_lines(path):
+        if not line.strip():
+            continue
+        match = RESET_LINE.match(line.strip())
+        if match:
+            values[match.group(1)] = parse_value(match.group(2))
+            continue
+        match = UNTIMED_LINE.match(line.strip())
+        if not match:
+            raise ReportError(f"{path}: unparsed line: {line.strip()}")
+        untimed.append(match.group(1))
+    for key in ("reset pins", "reset pins from rst_ni", "reset pins untimed", "block reset stages"):
+        if values.get(key) is None:
+            raise ReportError(f"{path}: no '{key}' line")
+    return values, untimed
+
+
+def show(value):
+    return "none" if value is None else f"{value:.1f} ps"
 
 
 def parse_checks(path):
@@ -154,7 +194,7 @@ def print_paths(title, paths):
 
 def main():
     parser = argparse.ArgumentParser(
-        description="Cells per unit, RAM mapping, setup slack and worst paths of make synth.")
+        description="Cells, RAM mapping, slack, reset timing and worst paths of make synth.")
     parser.add_argument("--tile-stat", type=Path, required=True)
     parser.add_argument("--tile-netlist", type=Path, required=True)
     parser.add_argument("--glue-stat", type=Path, required=True)
@@ -211,9 +251,9 @@ def main():
     # SLACK
     for mode in ("tile", "router"):
         slack = parse_summary(args.sta_dir / f"sta_{mode}.summary.rpt")
-        print(f"\nSLACK, {mode}: setup worst {slack['worst slack max']:.1f} ps,"
-              f" total {slack['tns max']:.1f} ps, hold worst {slack['worst slack min']:.1f} ps")
-        if slack["worst slack max"] < 0:
+        print(f"\nSLACK, {mode}: setup worst {slack['setup worst']:.1f} ps,"
+              f" total {slack['setup total']:.1f} ps, hold worst {show(slack['hold worst'])}")
+        if slack["setup worst"] < 0:
             failures.append(f"{mode}: negative setup slack")
         warnings = parse_checks(args.sta_dir / f"sta_{mode}.check.rpt")
         for kind, items in warnings.items():
@@ -221,6 +261,35 @@ def main():
             print(f"  check_setup: {len(items)} {kind}: {', '.join(buses[:6])}")
             if kind != "unconstrained endpoints":
                 failures.append(f"{mode}: {len(items)} {kind}")
+
+        # Every segment between two reset stages is judged here, and the tree behind each
+        # unit's own stage by make pnr.
+        reset, untimed = parse_reset(args.sta_dir / f"sta_{mode}.reset.rpt")
+        print(f"  reset: {int(reset['reset pins'])} set and reset pins,"
+              f" {int(reset['reset pins untimed'])} untimed,"
+              f" {int(reset['reset pins from rst_ni'])} from the asynchronous rst_ni;"
+              f" recovery worst {show(slack['recovery worst'])},"
+              f" removal worst {show(slack['removal worst'])}")
+        print(f"  reset trees behind {int(reset['block reset stages'])} unit stages, unbuffered,"
+              f" judged by make pnr: recovery worst {show(slack['block reset recovery worst'])},"
+              f" removal worst {show(slack['block reset removal worst'])}")
+        if reset["reset pins untimed"]:
+            listed = ", ".join(sorted({fold(name) for name in untimed})[:6])
+            failures.append(f"{mode}: {int(reset['reset pins untimed'])} untimed reset pins"
+                            f" ({listed})")
+        for check in ("recovery", "removal"):
+            if slack[f"{check} worst"] is None:
+                failures.append(f"{mode}: no {check} check between reset stages")
+            elif slack[f"{check} worst"] < 0:
+                failures.append(f"{mode}: negative {check} slack")
+        if mode == "router":
+            setup, hold = reset.get("tile reset setup worst"), reset.get("tile reset hold worst")
+            print(f"  tile reset pins: recovery worst {show(setup)}, removal worst {show(hold)}"
+                  f" (setup and hold of the tile model)")
+            if setup is None or hold is None:
+                failures.append("router: the tile reset pins are not timed")
+            elif min(setup, hold) < 0:
+                failures.append("router: negative slack at the tile reset pins")
 
     # WORST PATHS
     print_paths("WORST PATHS, tile", distinct_paths(args.sta_dir / "sta_tile.paths.txt"))

@@ -52,36 +52,146 @@ if {$mode eq "router"} {
 read_sdc $env(OKR_SDC)
 
 # RESET
-# Before placement the reset tree is one unbuffered net, so it is excluded and only
-# data pins are timed. Layout times recovery and removal once the tree is buffered.
-set_false_path -from [get_ports rst_ni]
-if {$mode eq "router"} {
-  set reset_net [get_nets -quiet rst_n]
-  if {[llength $reset_net] == 0} {
-    error "synchronized reset net rst_n not found"
-  }
-  set_false_path -through $reset_net
+# Release passes one flop per level (syn/okr.sdc, RESET), so every segment between two
+# stages is timed here like a data path. The tree from a unit's own stage to its registers
+# is one unbuffered net before layout. make pnr lays out every block that holds such a
+# stage and times that tree after buffering, so its paths go into a group of their own
+# that is reported here and judged by layout.
+set registers {}
+foreach cell [all_registers -cells] {
+  dict set registers [get_full_name $cell] 1
 }
+set block_stages {}
+foreach cell [get_cells -hierarchical -quiet *u_reset_stage.*] {
+  if {[dict exists $registers [get_full_name $cell]]} {
+    lappend block_stages $cell
+  }
+}
+if {[llength $block_stages] == 0} {
+  error "no reset stage of a laid-out block found"
+}
+group_path -name block_reset -from $block_stages
 
 # CONSTRAINT CHECK
 check_setup -verbose -no_input_delay -no_output_delay -no_clock -unconstrained_endpoints \
   -multiple_clock -loops > $prefix.check.rpt
 
 # SLACK
-report_worst_slack -max -digits 1 > $prefix.summary.rpt
-report_tns -max -digits 1 >> $prefix.summary.rpt
-report_worst_slack -min -digits 1 >> $prefix.summary.rpt
+# Setup and hold of the clock group, recovery and removal of the other reset segments, and
+# the block reset trees on their own.
+proc group_slack {group delay} {
+  set paths [find_timing_paths -path_group $group -path_delay $delay -group_path_count 1]
+  if {[llength $paths] == 0} {
+    return none
+  }
+  return [format %.1f [get_property [lindex $paths 0] slack]]
+}
+
+proc group_tns {group} {
+  set total 0.0
+  foreach path [find_timing_paths -path_group $group -path_delay max -slack_max 0 \
+      -group_path_count 1000000 -endpoint_path_count 1] {
+    set total [expr {$total + [get_property $path slack]}]
+  }
+  return [format %.1f $total]
+}
+
+set summary [open $prefix.summary.rpt w]
+puts $summary "setup worst [group_slack clk_i max]"
+puts $summary "setup total [group_tns clk_i]"
+puts $summary "hold worst [group_slack clk_i min]"
+puts $summary "recovery worst [group_slack asynchronous max]"
+puts $summary "removal worst [group_slack asynchronous min]"
+puts $summary "block reset recovery worst [group_slack block_reset max]"
+puts $summary "block reset removal worst [group_slack block_reset min]"
+close $summary
+
+# RESET PINS
+# check_setup does not list set and reset pins, so every one that is not tied off is looked
+# up here, with the reset pin of each tile model in the router. A pin that no path reaches
+# is untimed. The only exception is rst_ni into the synchronizer, whose loads syn/okr.sdc
+# checks.
+set async_input {}
+foreach pin [get_pins -quiet -of_objects [get_nets -quiet rst_ni]] {
+  dict set async_input [get_full_name $pin] 1
+}
+set reset_pins [all_registers -async_pins]
+if {$mode eq "router"} {
+  set tile_resets [get_pins -quiet *u_tile/rst_ni]
+  if {[llength $tile_resets] == 0} {
+    error "no tile reset pin found"
+  }
+  set reset_pins [concat $reset_pins $tile_resets]
+}
+set counted 0
+set excepted 0
+set untimed {}
+foreach pin $reset_pins {
+  if {[sta::pin_sim_logic_value $pin] ne "X"} {
+    continue
+  }
+  incr counted
+  set name [get_full_name $pin]
+  set max_slack [get_property $pin slack_max]
+  set min_slack [get_property $pin slack_min]
+  if {$max_slack ne "INF" && $min_slack ne "INF"} {
+    continue
+  }
+  if {$mode eq "router" && [dict exists $async_input $name]} {
+    incr excepted
+  } else {
+    lappend untimed $name
+  }
+}
+if {$counted == 0} {
+  error "no set or reset pin found"
+}
+set reset_report [open $prefix.reset.rpt w]
+puts $reset_report "reset pins $counted"
+puts $reset_report "reset pins from rst_ni $excepted"
+puts $reset_report "reset pins untimed [llength $untimed]"
+foreach name [lrange $untimed 0 19] {
+  puts $reset_report "untimed $name"
+}
+puts $reset_report "block reset stages [llength $block_stages]"
+if {$mode eq "router"} {
+  foreach {label property} {setup slack_max hold slack_min} {
+    set worst {}
+    foreach pin $tile_resets {
+      set slack [get_property $pin $property]
+      if {$slack ne "INF" && ($worst eq {} || $slack < $worst)} {
+        set worst $slack
+      }
+    }
+    if {$worst ne {}} {
+      set worst [format %.1f $worst]
+    }
+    puts $reset_report "tile reset $label worst [expr {$worst eq {} ? "none" : $worst}]"
+  }
+}
+close $reset_report
+foreach delay {max min} {
+  report_checks -path_group asynchronous -path_delay $delay -fields {slew cap fanout} \
+    -digits 1 >> $prefix.reset_paths.rpt
+  report_checks -path_group block_reset -path_delay $delay -fields {slew cap fanout} \
+    -digits 1 >> $prefix.reset_paths.rpt
+}
+if {$mode eq "router"} {
+  report_checks -path_delay min_max -to $tile_resets -digits 1 >> $prefix.reset_paths.rpt
+}
 
 # WORST PATHS
 # Many endpoints are bits of one bus, and in the router every tile repeats the same
 # paths, so the list is long enough for the report to find distinct ones. The full
-# report shows the worst path of each of the first classes, with indices folded.
+# report shows the worst path of each of the first classes, with indices folded. Only
+# the clock group is listed, because the reset paths have a report of their own.
 proc fold {name} {
   regsub -all {\[[0-9]+\]} [regsub -all {\$_\w+_(?=/|$)} $name ""] {[*]}
 }
 
 proc report_paths {file_name through} {
-  set options [list -path_delay max -group_path_count 20000 -endpoint_path_count 1]
+  set options [list -path_group clk_i -path_delay max -group_path_count 20000 \
+    -endpoint_path_count 1]
   if {[llength $through] > 0} {
     lappend options -through $through
   }

@@ -591,10 +591,11 @@ Bit 31 of ``IRQ_STATUS`` is set in every cycle in which a record is lost.
 Reset
 -----
 
-While ``rst_ni`` is low, and until its synchronized release two cycles after
-it rises, no port accepts a transfer. rx flits are ignored, no credits are
-sent, ``tx_flit_o.valid``, ``ready_o`` and ``pready_o`` are low, and
-``irq_o`` is low. Control state is reset and RAM contents are not.
+While ``rst_ni`` is low, and until its synchronized release four cycles after
+it rises, no port accepts a transfer. The release reaches every port and the
+APB slave in the same cycle. rx flits are ignored, no credits are sent,
+``tx_flit_o.valid``, ``ready_o`` and ``pready_o`` are low, and ``irq_o`` is
+low. Control state is reset and RAM contents are not.
 
 Every port leaves reset in port reset (``CTRL.port_reset`` = 1), so no link
 comes up before software has written and committed the route tables and

@@ -34,11 +34,31 @@ the size for layout, and radix 4 (2 by 2) serves fast tests and formal.
                                              +------------------+ allocation
 
 There is one clock, ``clk_i`` at 400 MHz, and one asynchronous active-low
-reset. Reset assertion is asynchronous, and its release is synchronized at
-the top. Every signal that crosses between tiles is registered at the
+reset. Every signal that crosses between tiles is registered at the
 receiving tile, so the top level carries no data-path logic. It holds the
 reset synchronizer, the CSR block with its APB slave, and the OR merge of the
 tiles' register responses and error causes, which it registers once.
+
+Reset assertion is asynchronous everywhere. The release is synchronized at
+the top by two flops and then passes one flop per level. Each stage is a flop
+with its input tied high and an asynchronous clear, in the same wrapper as
+the synchronizer. There is:
+
+* a stage at the input of each tile and one in front of the CSR block,
+* a stage at the input of each unit: ingress checker, input buffer, route
+  unit, congestion slice, output port, port registers, each row buffer, the
+  switch allocator and the CSR block,
+* a second stage for the registers that sit outside the units, which are
+  the tile's timestamp and configuration register, the crossbar selects of
+  the subswitch and the top's merge registers.
+
+So every register leaves reset in the same cycle, which the copies of the
+timestamp in the tiles rely on, and assertions in the tile and at the top
+check the depth of every stage. Each segment of the release is a short path
+that one timing run sees whole. The top's synthesis run times the
+synchronizer to the tile stages through the tile's timing model, the tile's
+run times the tile stage to the unit stages, and each unit's layout times its
+own stage and the buffered tree behind it.
 
 Packet path
 -----------

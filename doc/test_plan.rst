@@ -540,7 +540,7 @@ tests from the cover bind modules.
        then two header faults write one record each
    * - ``reset_release``
      - Reset under traffic with flits at the tx pins, for 12 cycles and for a
-       single cycle. In reset, in the two cycles of its release and for 200
+       single cycle. In reset, in the four cycles of its release and for 200
        cycles after, with the link layer asking for every link, no tx flit,
        credit, ``ready_o``, link or ``irq_o`` is seen, and ``pready_o`` is low
        until the release. The router then runs traffic clean

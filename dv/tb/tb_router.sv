@@ -5779,7 +5779,7 @@ module tb_router #(
     endtask
 
     // RESET RELEASE
-    // Nothing moves at a port in reset and in the two cycles of its synchronized release, and
+    // Nothing moves at a port in reset and in the four cycles of its synchronized release, and
     // every port then sits in port reset, so none comes up before software clears it.
     task watch_reset_outputs(int unsigned cycles, bit in_reset, string what);
       for (int n = 0; n < int'(cycles); n++) begin
@@ -5821,7 +5821,7 @@ module tb_router #(
         for (int p = 0; p < NumPorts; p++) rx_agents[p].want_up = 1'b1;
         watch_reset_outputs(round == 0 ? 12 : 1, 1'b1, "in reset");
         rst_n = 1'b1;
-        watch_reset_outputs(2, 1'b1, "in the synchronized release");
+        watch_reset_outputs(4, 1'b1, "in the synchronized release");
         watch_reset_outputs(200, 1'b0, "after reset, in port reset");
       end
       configure_router();

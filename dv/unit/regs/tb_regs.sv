@@ -566,7 +566,7 @@ module tb_regs #(
   endtask
 
   // RESET
-  // pready_o must stay low while rst_ni is low and for the two cycles after it rises. An access
+  // pready_o must stay low while rst_ni is low and for the four cycles after it rises. An access
   // held across a reset, and one that starts in the first cycle after it, must complete against
   // the reset values.
   int unsigned since_rise = 0;
@@ -576,12 +576,12 @@ module tb_regs #(
     if (!rst_n) begin
       reset_seen <= 1'b1;
       since_rise <= 0;
-    end else if (since_rise < 3) begin
+    end else if (since_rise < 4) begin
       since_rise <= since_rise + 1;
     end
     if (reset_seen && pready && !rst_n) dv_error("pready_o high in reset");
-    else if (reset_seen && pready && since_rise < 2)
-      dv_error("pready_o high within two cycles of reset");
+    else if (reset_seen && pready && since_rise < 4)
+      dv_error("pready_o high within four cycles of reset");
   end
 
   task automatic pulse_reset(int unsigned cycles);

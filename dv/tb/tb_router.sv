@@ -4648,31 +4648,6 @@ module tb_router #(
       return total;
     endfunction
 
-    // Credits held back by a residue: the owed credits are paid in the order VC 0's reserve,
-    // the reserves of VCs 1 to 7, VC 0's shared pool, and the last ones in that order wait.
-    function void held_back_into(int residue, output int held[NumVcs]);
-      int vcs[$];
-      int amounts[$];
-      int paid;
-      vcs.push_back(0);
-      amounts.push_back(VcReserve);
-      for (int v = 1; v < NumVcs; v++) begin
-        vcs.push_back(v);
-        amounts.push_back(VcReserve);
-      end
-      vcs.push_back(0);
-      amounts.push_back(SharedSlots);
-      foreach (held[v]) held[v] = 0;
-      paid = int'(IbufSlots) - residue;
-      foreach (vcs[i]) begin
-        int pay;
-        pay = paid < amounts[i] ? paid : amounts[i];
-        if (pay < 0) pay = 0;
-        held[vcs[i]] += amounts[i] - pay;
-        paid -= pay;
-      end
-    endfunction
-
     // RESIDUE HELD AT LINK-UP
     // One port's output is held by a downstream that returns no credit, and the port's own
     // input fills with packets for it on two VCs. The link then goes down and up with those
@@ -4731,7 +4706,7 @@ module tb_router #(
       rx_agents[port].want_up = 1'b1;
       wait_link(port, 4);
       wait_input_still(port, 100);
-      held_back_into(residue, expected);
+      owed_held_back(residue, expected);
       foreach (expected[v]) begin
         if (rx_agents[port].outstanding[v] != expected[v]) begin
           dv_error($sformatf("input %0d: residue %0d, advertisement holds back %p by vc, expected %p",

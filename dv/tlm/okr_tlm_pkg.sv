@@ -643,6 +643,37 @@ package okr_tlm_pkg;
     endfunction
   endclass
 
+  // OWED CREDITS
+  // A session starts with the rx owing every credit of its buffer. It pays them in this order
+  // of steps: VC 0's reserve, the reserves of VCs 1 to 7, then VC 0's shared pool.
+  function automatic void owed_order(output int unsigned vcs[$], output int unsigned amounts[$]);
+    vcs.delete();
+    amounts.delete();
+    for (int v = 0; v < NumVcs; v++) begin
+      vcs.push_back(v);
+      amounts.push_back(VcReserve);
+    end
+    vcs.push_back(0);
+    amounts.push_back(SharedSlots);
+  endfunction
+
+  // Credits still owed on each VC while a residue holds back the last of the order
+  function automatic void owed_held_back(int residue, output int held[NumVcs]);
+    int unsigned vcs[$];
+    int unsigned amounts[$];
+    int paid;
+    owed_order(vcs, amounts);
+    foreach (held[v]) held[v] = 0;
+    paid = int'(IbufSlots) - residue;
+    foreach (vcs[i]) begin
+      int pay;
+      pay = paid < int'(amounts[i]) ? paid : int'(amounts[i]);
+      if (pay < 0) pay = 0;
+      held[vcs[i]] += int'(amounts[i]) - pay;
+      paid -= pay;
+    end
+  endfunction
+
   // EXPECTED COUNTERS
   class okr_expect;
     int unsigned cause[MaxPorts][NumCauses];

@@ -278,8 +278,18 @@ on seed 1.
    * - ``port_reset_hold``
      - radix 4 only
      - An input that holds packets for a stopped output goes through port
-       reset. ``ready_o`` must stay low until those packets have left, and
-       the port then comes back with a full advertisement.
+       reset, and nothing is bound for its own output. ``ready_o`` must be
+       low from the second cycle of port reset and high from the cycle
+       before the ``pready_o`` of the clearing write on. No credit may leave
+       from the cycle before the setting write's ``pready_o`` to cycle u + 5,
+       where u is the first cycle of the new session with ``link_up_i``
+       high, and the first owed credits must leave in cycle u + 6. While the output stays stopped, the returns must follow the
+       pay order and pay exactly the free slots, and ``BUF_STATUS`` must
+       still show the residue. The output then resumes 1 to 12 credits at a
+       time. After each step, every slot freed must have paid one owed
+       credit, and the upstream must be owed exactly the residue left, by
+       the pay order. Every packet must be delivered, and the counters must
+       match the model.
    * - ``port_reset_discard``
      - radix 4 only
      - The case of design review DR-2 at port reset, six rounds. One

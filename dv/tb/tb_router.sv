@@ -4775,15 +4775,79 @@ module tb_router #(
 
     // PORT RESET WITH A HELD BUFFER
     // An input fills with packets for an output whose downstream returns no credit, and then
-    // goes through port reset. Those packets stay in its buffer, and after a port reset
-    // ready_o must wait for an empty buffer, so it stays low until the output resumes and
-    // the packets leave. They are then delivered, and the port comes back with a full
-    // advertisement.
+    // goes through port reset. Those packets stay in its buffer. Nothing is bound for the port's
+    // own output, so no discard is under way at its tx, and ready_o must be high from the cycle
+    // before the pready_o of the write that clears port reset. The next session pays the free
+    // slots in the pay order and holds back exactly the residue while the output stays stopped.
+    // The output then resumes a few credits at a time, and at each pause every slot freed has
+    // paid one owed credit and the credits still held back are the slots still owned.
+    localparam int unsigned HoldStall = 300;  // output still stopped in the new session
+    localparam int unsigned HoldSteps = 200;  // resume steps allowed to empty the buffer
+    localparam int unsigned HoldQuiet = 60;
+
+    // Walks the returns of a session that carries no flit of its own through the pay order of
+    // the owed credits. Each return must fall within the step that is being paid, on its VC.
+    // Returns the credits paid.
+    function int unsigned walk_owed(int unsigned port, longint unsigned first, longint unsigned last,
+                                    string what);
+      int unsigned vcs[$];
+      int unsigned amounts[$];
+      int unsigned step;
+      int unsigned left;
+      int unsigned paid;
+      owed_order(vcs, amounts);
+      step = 0;
+      left = amounts[0];
+      paid = 0;
+      for (longint unsigned c = first; c <= last; c++) begin
+        pin_sample_t sample;
+        sample = sample_at(port, c);
+        if (!sample.rx_credit.valid) continue;
+        while (left == 0 && step < vcs.size()) begin
+          step++;
+          if (step < vcs.size()) left = amounts[step];
+        end
+        if (step == vcs.size() || sample.rx_credit.vc != vcs[step] ||
+            int'(sample.rx_credit.count) > int'(left) || sample.rx_credit.count == 0) begin
+          dv_error($sformatf("port %0d %s: return of %0d on vc %0d in cycle %0d, with %0d credits paid, where the pay order owes %0d more on vc %0d",
+                             port, what, sample.rx_credit.count, sample.rx_credit.vc, c, paid,
+                             step == vcs.size() ? 0 : left, step == vcs.size() ? 0 : vcs[step]));
+          return paid;
+        end
+        left -= sample.rx_credit.count;
+        paid += sample.rx_credit.count;
+      end
+      return paid;
+    endfunction
+
+    // The upstream's view of what the rx still owes it on each VC
+    function void expect_held_back(int unsigned port, int residue, string what);
+      int expected[NumVcs];
+      owed_held_back(residue, expected);
+      foreach (expected[v]) begin
+        if (rx_agents[port].outstanding[v] != expected[v]) begin
+          dv_error($sformatf("port %0d %s: residue %0d, the upstream is owed %p by vc, expected %p",
+                             port, what, residue, rx_agents[port].outstanding, expected));
+          return;
+        end
+      end
+    endfunction
+
     task test_port_reset_hold();
       int unsigned victim;
       int unsigned stuck;
       int held;
-      int unsigned waited;
+      int owned;
+      int unsigned paid;
+      int unsigned steps;
+      int unsigned partial;
+      int unsigned settled;
+      longint unsigned set_done;
+      longint unsigned clear_done;
+      longint unsigned up_at;
+      longint unsigned stalled_at;
+      longint unsigned rise_at;
+      bit [31:0] data;
       build_env(1'b0);
       victim = rng.below(NumPorts);
       stuck = other_port(victim);
@@ -4805,36 +4869,101 @@ module tb_router #(
       if (held == 0) dv_error($sformatf("input %0d holds nothing toward stopped output %0d", victim, stuck));
       apb_read_expect(port_addr(victim, OffBufStatus), 32'h01FF_01FF, buf_status(held),
                       "BUF_STATUS before the port reset");
+      foreach (sb.pkts[id]) begin
+        if (sb.pkts[id].pred.legal[victim*NumVcs+:NumVcs] != '0)
+          dv_error($sformatf("testbench: a packet is bound for the reset port: %s", sb.pkts[id].describe()));
+      end
 
       // Port reset set and cleared with the packets still in the buffer
+      trace_start();
+      wait_cycles(4);
       rx_agents[victim].ready_may_fall = 1'b1;
       apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h01});
+      set_done = apb_done_at;
       wait_cycles(20);
       if (link_up[victim]) dv_error($sformatf("port %0d: link still up in port reset", victim));
-      apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h00});
-      for (int n = 0; n < 300; n++) begin
-        @(negedge clk);
-        if (ready[victim]) begin
-          dv_error($sformatf("port %0d: ready_o rose %0d cycles after port reset with %0d slots in its buffer",
-                             victim, n, held));
-          break;
-        end
-      end
+      apb_read_expect(port_addr(victim, OffStatus), 32'h0000_FF07, 32'h0,
+                      "STATUS in port reset");
+      apb_read_expect(port_addr(victim, OffTxCreditStatus), 32'h0001_0000, 32'h0,
+                      "TX_CREDIT_STATUS busy in port reset, with nothing bound for the port");
+      settled = sb.settle_port_reset(victim);
+      if (settled != 0) dv_error($sformatf("port %0d: the model discards %0d packets in port reset", victim, settled));
+      apb_read_expect(port_addr(victim, OffCountCause + 4 * CauseTxPortReset), 32'hFFFF_FFFF,
+                      sb.expect_counts.cause[victim][CauseTxPortReset], "COUNT_CAUSE[17] in port reset");
       apb_read_expect(port_addr(victim, OffBufStatus), 32'h01FF_01FF, buf_status(held),
-                      "BUF_STATUS after the port reset");
+                      "BUF_STATUS in port reset");
+      apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h00});
+      clear_done = apb_done_at;
 
-      // The output resumes, the buffer empties and the link comes back
-      tx_agents[stuck].policy = CreditImmediate;
-      waited = 0;
-      while (!link_up[victim] && waited < 5000) begin
-        @(posedge clk);
-        waited++;
-      end
-      if (!link_up[victim]) dv_error($sformatf("port %0d: link not back after its buffer emptied", victim));
+      // The link comes back at once, and the rx pays every free slot while the output stays
+      // stopped
+      wait_link(victim, 16);
       rx_agents[victim].ready_may_fall = 1'b0;
+      wait_input_still(victim, 100);
+      wait_cycles(HoldStall);
+      stalled_at = cycle - 1;
+      up_at = link_edge(victim, clear_done - 1, 1'b1);
+      expect_ready(victim, set_done - 1, clear_done - 2, 1'b0, "in port reset");
+      expect_ready(victim, clear_done - 1, stalled_at, 1'b1, "after port reset");
+      if (up_at == 0) begin
+        dv_error($sformatf("port %0d: no session after port reset", victim));
+      end else begin
+        expect_no_rx_credit(victim, set_done - 1, up_at + 5, "at port reset");
+        expect_first_owed(victim, up_at, "after port reset");
+        paid = walk_owed(victim, up_at, stalled_at, "with the output stopped");
+        if (int'(paid) != int'(IbufSlots) - held)
+          dv_error($sformatf("port %0d: %0d owed credits paid with %0d slots of residue, expected %0d",
+                             victim, paid, held, int'(IbufSlots) - held));
+      end
+      expect_held_back(victim, held, "with the output stopped");
+      apb_read_expect(port_addr(victim, OffBufStatus), 32'h01FF_01FF, buf_status(held),
+                      "BUF_STATUS in the session with the output stopped");
+      apb_read_expect(port_addr(victim, OffStatus), 32'h0000_FF07, 32'h0000_0007,
+                      "STATUS in the session with the output stopped");
+
+      // The output resumes in steps of 1 to 12 credits, one per cycle
+      owned = held;
+      partial = 0;
+      tx_agents[stuck].rate_period = 1;
+      for (steps = 0; steps < HoldSteps && owned != 0; steps++) begin
+        int last_owned;
+        last_owned = owned;
+        tx_agents[stuck].policy = CreditRate;
+        wait_cycles(rng.range(1, 12));
+        tx_agents[stuck].policy = CreditStop;
+        wait_output_still(stuck, HoldQuiet);
+        wait_input_still(victim, HoldQuiet);
+        apb_read(port_addr(victim, OffBufStatus), data);
+        owned = int'(data[8:0]);
+        if (int'(data[24:16]) != int'(IbufSlots) - owned || owned > last_owned) begin
+          dv_error($sformatf("port %0d: BUF_STATUS 0x%08h after resume step %0d, with %0d slots owned before it",
+                             victim, data, steps, last_owned));
+        end
+        paid = walk_owed(victim, up_at, cycle - 1, $sformatf("after resume step %0d", steps));
+        if (int'(paid) != int'(IbufSlots) - owned) begin
+          dv_error($sformatf("port %0d: %0d owed credits paid after resume step %0d with %0d slots still owned, expected %0d",
+                             victim, paid, steps, owned, int'(IbufSlots) - owned));
+        end
+        expect_held_back(victim, owned, $sformatf("after resume step %0d", steps));
+        if (owned != 0 && owned < last_owned) partial++;
+      end
+      if (partial == 0) dv_error("testbench: no resume step left part of the residue in the buffer");
+      if (owned != 0) dv_error($sformatf("port %0d: %0d slots still owned after %0d resume steps", victim, owned, steps));
+      if (!rx_agents[victim].credits_home())
+        dv_error($sformatf("port %0d: the upstream is still owed %p with the buffer empty", victim,
+                           rx_agents[victim].outstanding));
+      expect_ready(victim, clear_done - 1, cycle - 1, 1'b1, "while the residue drains");
+      rise_at = 0;
+      for (longint unsigned c = set_done - 1; c < stalled_at && rise_at == 0; c++) begin
+        if (sample_at(victim, c).ready) rise_at = c;
+      end
+      trace_on = 1'b0;
+      tx_agents[stuck].policy = CreditImmediate;
+      metrics.push_back($sformatf("METRIC %s port_reset_hold port=%0d held=%0d clear_pready=%0d ready_rise=%0d link_up=%0d resume_steps=%0d partial_steps=%0d",
+                                  cfg.name(), victim, held, clear_done, rise_at, up_at, steps, partial));
+
+      // Traffic from the port in its new session, then the drain check
       rx_agents[victim].paused = 1'b0;
-      metrics.push_back($sformatf("METRIC %s port_reset_hold port=%0d held=%0d link_back_after_resume=%0d",
-                                  cfg.name(), victim, held, waited));
       for (int n = 0; n < 4; n++) send(vc_packet(victim, 0, other_port(victim), random_length()));
       sb.link_downs[victim] = 0;
       drain_and_check();

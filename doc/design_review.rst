@@ -10,8 +10,10 @@ seed sweep and the unit and router testbenches, and each changed the
 specification. The cases marked R4 come from a review of the later change that
 advertises a session's credits at link-up, and those marked R5 from a read of
 the RTL, the testbench and the results after the radix-64 acceptance runs. The
-R3 to R5 cases are fixed in the specification and the RTL unless the Fix
-column says otherwise.
+cases marked R6 come from a read of the port reset rules, the assertions, the
+reset constraints and the test builds after the tx session change. The R3 to
+R6 cases are fixed in the specification and the RTL unless the Fix column says
+otherwise.
 
 The last column names the test or run that covers the case, which checks it
 through an assertion or a compare with its model. Where no test covers the
@@ -458,3 +460,66 @@ case yet, the column says so.
        RTL with a probe never delivered), router test ``converge_vc``
        (clos4x4 seed 1 now waits at most 1,696 cycles against its bound of
        5,908), ``make formal`` tasks ``sw_alloc:locks`` and ``sw_alloc:bound``
+   * - R6-1
+     - All links are up and port p's watchdog is off. Its downstream stops
+       returning credits while its upstream sends packets that route back to
+       output p. Port reset is set and cleared. ``ready_o`` waits for the
+       input buffer to empty, but the packets in it can leave only through
+       p's tx, which needs a session, which needs the link, which needs
+       ``ready_o``. The port never comes back. Ports reset together whose
+       buffers hold packets for each other's outputs chain the same way, and
+       with the watchdog on the port returns only after good packets drain.
+     - high
+     - After a port reset ``ready_o`` waits only for a tx discard begun in
+       port reset to reach its tail, which needs no link. The new session
+       takes the slots still held as residue, as after a link-down (R3-7),
+       and pays only free slots (assertions ``ready_bound_a`` and
+       ``residue_not_advertised_a``).
+     - Router tests ``port_reset_uturn``, ``port_reset_uturn_pair`` and
+       ``port_reset_uturn_wdog`` (radix 4, both builds, each fails on the old
+       RTL) and ``port_reset_stress`` (radix 4 and 16, both builds, each line
+       hung or drained good packets on the old RTL), router test
+       ``port_reset_hold`` and input buffer test ``advertise`` (new rule)
+   * - R6-2
+     - ``DS_CREDITS`` is written to a reserve of 255 and a shared pool of 511
+       in port reset, and the link comes up. The assertion ``load_range_a``
+       demands that 8 times the reserve plus the pool fit in 10 bits and
+       stops the simulation, although every count has room (each VC holds at
+       most 766 credits in 10 bits, and the sums 2,551 in 13).
+     - low
+     - The assertion is replaced by ones that state what the storage needs:
+       each VC's count at most reserve plus pool (``out_limit_a``), the sum
+       at most the whole advertisement (``used_limit_a``), and an elaboration
+       check of the widths at the largest ``DS_CREDITS``.
+     - Switch and output test ``large_credits`` and router test
+       ``ds_credits_max`` (both builds, each fails on the old RTL)
+   * - R6-3
+     - The synchronized reset reaches every tile from one synchronizer at the
+       top. The synthesis timing run drops it as a false path, for the reason
+       that layout times it, but layout runs unit by unit and never sees the
+       net across the tile array. The tiles' copies of the timestamp rely on
+       leaving reset in the same cycle.
+     - medium
+     - The release passes registered stages: the synchronizer, a stage per
+       tile and a stage per laid-out unit, with second stages for the
+       registers outside the units, so every register still leaves reset in
+       the same cycle (four cycles after ``rst_ni`` rises). Each segment is
+       timed by a run that sees it whole, and the only false path left is
+       ``rst_ni`` into the synchronizer.
+     - ``make synth`` and ``make pnr`` fail on a reset pin that no timed path
+       reaches or that has negative recovery or removal slack; the old tree
+       fails that check. Stage depth assertions in the tile and at the top
+   * - R6-4
+     - Without the macros, every test, proof and mutant build simulated a RAM
+       that returned the old word on a read of the address written in the
+       same cycle and held its read data after a cycle without a read. The
+       macros that are taped out leave both undefined, so a design that
+       relied on either would pass CI and fail in silicon.
+     - medium
+     - Every test, coverage, mutant, acceptance and proof build models both
+       cases as undefined (a new random word per read in Verilator, a free
+       value in the proofs), and the two-port wrapper asserts that no caller
+       reads the address it writes. The runs found no caller that relied on
+       the old behaviour.
+     - Every test of ``make test`` and the proofs of ``make formal`` that
+       read RAM data, with the new model

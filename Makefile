@@ -20,6 +20,7 @@ ci: lint test
 # LINT
 # Verilator takes many minutes on the flat radix-64 router, so it checks the radix-64 tile and the
 # radix-4 router. slang reads the radix-64 router whole.
+# The radix-4 router is linted with the RAM read model of the test builds, the tile without it.
 lint:
 	@for b in $(BUILDS); do \
 	  v=okr_pkg::Build$$( [ $$b = 1 ] && echo Clos || echo Dragonfly ); \
@@ -27,7 +28,7 @@ lint:
 	  verilator --lint-only -Wall $(RTL_F) lint/verilator.vlt --top-module okr_tile \
 	    -GBuild=$$b -GNumRows=8 -GNumCols=8 || exit 1; \
 	  verilator --lint-only -Wall $(RTL_F) lint/verilator.vlt --top-module okr_router \
-	    -GBuild=$$b -GNumRows=2 -GNumCols=2 || exit 1; \
+	    -GBuild=$$b -GNumRows=2 -GNumCols=2 +define+OKR_RAM_X_UNREAD || exit 1; \
 	  echo "slang: okr_router 8x8, Build=$$b"; \
 	  slang -q $(RTL_F) --top okr_router -G Build=$$v -G NumRows=8 -G NumCols=8 || exit 1; \
 	done

@@ -68,7 +68,7 @@ The test command is `make ci`. It runs these targets in order:
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` on the radix-64 tile and the radix-4 router, and slang on the radix-64 router, in both builds. Waivers are in `lint/verilator.vlt`, each with its reason |
+| `make lint` | Verilator `-Wall` on the radix-64 tile and the radix-4 router (the latter with the RAM read model of the test builds), and slang on the radix-64 router, in both builds. Waivers are in `lint/verilator.vlt`, each with its reason |
 | `make test` | Builds one testbench binary per configuration, with line coverage and cover points, and runs `dv/tests.list`: the router tests at radix 4 and 16, the unit testbenches of the input buffer with the ingress checker, the route unit, and the switch with the output port, and the register header check, which reads and writes every register of `sw/okr_regs.h` at the header's address. Builds and tests share one job pool |
 | `make coverage` | Merges the line coverage and cover points of the tests that passed in the last `make test` (no second build) and reports lines, branches and cover points per unit against the targets of the test plan. It fails when a target is missed or a cover point is never hit |
 | `make elab` | Yosys reads the radix-64 tile, the radix-64 top with the tile as a black box, and the whole radix-4 router, and fails on latches, combinational loops, undriven or multiply driven nets and initial values |

@@ -69,7 +69,7 @@ The test command is `make ci`. It runs these targets in order:
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` on the radix-64 tile and the radix-4 router (the latter with the RAM read model of the test builds), and slang on the radix-64 router, in both builds. Waivers are in `lint/verilator.vlt`, each with its reason |
-| `make test` | Builds one testbench binary per configuration, with line coverage and cover points, and runs `dv/tests.list`: the router tests at radix 4 and 16, the unit testbenches of the input buffer with the ingress checker, the route unit, and the switch with the output port, and the register header check, which reads and writes every register of `sw/okr_regs.h` at the header's address. Builds and tests share one job pool |
+| `make test` | Builds one testbench binary per configuration, with line coverage and cover points, and runs `dv/tests.list`: the router tests at radix 4 and 16, the unit testbenches of the input buffer with the ingress checker, the route unit, and the switch with the output port, and the register header check, which reads and writes every register of `sw/okr_regs.h` at the header's address. Every build models the RAM macros' undefined reads (`OKR_RAM_X_UNREAD`): a read of the address written in the same cycle, or read data after a cycle without a read, is a new random word. Builds and tests share one job pool |
 | `make coverage` | Merges the line coverage and cover points of the tests that passed in the last `make test` (no second build) and reports lines, branches and cover points per unit against the targets of the test plan. It fails when a target is missed or a cover point is never hit |
 | `make elab` | Yosys reads the radix-64 tile, the radix-64 top with the tile as a black box, and the whole radix-4 router, and fails on latches, combinational loops, undriven or multiply driven nets and initial values |
 | `make formal` | Runs every SymbiYosys task of `formal/` side by side and prints one line each, with its wall and CPU seconds, then the totals. An undecided or timed-out task fails. A task tagged `manual` in its `[tasks]` line is listed as left out and not run |
@@ -80,8 +80,8 @@ Other targets, outside CI:
 | Target | What it does |
 | --- | --- |
 | `make accept` | The radix-64 runs of `dv/accept.list`. The tile is verilated once as a library that serves all 64 instances |
-| `make synth` | Radix-64 synthesis on ASAP7 in the OpenROAD flow (one tile, and the glue with every tile a black box), timed in OpenSTA at 400 MHz at the slow corner. The router is timed with 64 instances of the tile's timing model. Needs `FLOW_HOME` |
-| `make pnr` | Layout of the unit blocks of the radix-16 tile on ASAP7 from one `syn/pnr.mk` and one SDC, at both corners, with a report of cells, area, slack, DRC and unrouted nets per block. Needs `FLOW_HOME` |
+| `make synth` | Radix-64 synthesis on ASAP7 in the OpenROAD flow (one tile, and the glue with every tile a black box), timed in OpenSTA at 400 MHz at the slow corner. The router is timed with 64 instances of the tile's timing model. It times recovery and removal of every reset segment between two reset stages and fails on a set or reset pin that no timed path reaches. The tree behind each unit's own stage is reported unbuffered and judged by `make pnr`. Needs `FLOW_HOME` |
+| `make pnr` | Layout of the unit blocks of the radix-16 tile on ASAP7 from one `syn/pnr.mk` and one SDC, at both corners, with a report of cells, area, slack, recovery and removal slack, untimed reset pins, DRC and unrouted nets per block. Needs `FLOW_HOME` |
 | `make gls_reset`, `make gls_test` | The radix-4 router synthesized by Yosys onto ASAP7 cells (ABC's default script, hierarchy kept) and simulated at gate level: from X in Icarus, checking that every control output is known after reset, and one test with traffic. Needs `FLOW_HOME` |
 
 `ONLY=<regex>` selects tests by `config/test/seed`, for example
@@ -127,8 +127,10 @@ what they left out is in the sign-off notes.
 | Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each | `make mutants` | 09b1c6a |
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,889 of 2,896) and 98.1% of branches (202 of 206) for the design, every unit at 98.9% of lines and 94.1% of branches or more, 95 of 95 cover points hit, over the 390 tests that passed | `make coverage` | 09b1c6a |
 | Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached (tasks in the sign-off notes, Formal), in 170 seconds and 748 CPU seconds with eight tasks at a time. The manual task `inbuf:chains_16` is left out | `make formal` | 09b1c6a |
-| Worst setup slack at 400 MHz, slow corner, after synthesis, no wire delays or clock uncertainty | 0 ps or more | dragonfly: tile +445 ps, router +504 ps. Clos: tile +430 ps, router +451 ps | `make synth` | 655be39 |
-| Tile size at radix 64 | none set | 293,000 cells and 78 RAM macros (switch 121,000, input buffer 69,000, output 39,000, route 31,000, ingress 24,000, CSR 7,000) | `make synth` | 655be39 |
+| Worst setup slack at 400 MHz, slow corner, after synthesis, no wire delays or clock uncertainty, dragonfly | 0 ps or more | tile +406 ps, router +769 ps (hold +47 and +67 ps) | `make synth` | dbd8756 |
+| The same, Clos | 0 ps or more | tile +430 ps, router +451 ps | `make synth` | 655be39 |
+| Reset recovery and removal at 400 MHz, slow corner, after synthesis, between every two reset stages, dragonfly | no negative slack, no untimed set or reset pin | tile +989 / +72 ps, router +582 / +65 ps, synchronizer to the 64 tile reset pins +2,131 / +353 ps, no pin untimed (the synchronizer's two take the asynchronous `rst_ni`) | `make synth` | dbd8756 |
+| Tile size at radix 64, dragonfly | none set | 324,000 cells and 78 RAM macros (switch 129,000, input buffer 77,000, output 45,000, route 35,000, ingress 29,000, port CSR 7,000) | `make synth` | dbd8756 |
 | Layout, radix-16 congestion block, dragonfly, 400 MHz | routed, no DRC, no negative setup or hold slack at either corner | setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted | `make pnr` | not recorded |
 | Layout, radix-16 port CSR block, dragonfly | as above | setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted | `make pnr` | not recorded |
 | Layout, radix-16 global CSR block, dragonfly, 7,693 cells | as above | setup +489 / +910 ps, hold +27 / +28 ps, 0 DRC, 0 unrouted | `make pnr` (the flow's `finish` from a clean clone, read by `syn/pnr_report.py`) | 531fdb8 |
@@ -146,9 +148,31 @@ output load.
 No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`. Each issue
 below gives its reason, and the sign-off notes give the runs behind it.
 
-- The radix-64 runs and the `make synth` figures predate several RTL
-  changes (sign-off notes, Acceptance runs at radix 64).
-  They will be measured again on the release tree.
+- The radix-64 runs and the Clos `make synth` figures predate several RTL
+  changes (sign-off notes, Acceptance runs at radix 64), among them the
+  reset release stages, the port reset rule and the RAM read model. The
+  gate-level figures predate the same three changes. They will be measured
+  again on the release tree.
+- The buffered reset trees are timed only by the radix-16 layouts. The
+  radix-64 trees of the input buffer, output, route unit and switch are
+  larger and are never timed buffered. The reset segments outside the units
+  (synchronizer to the tiles across the array, the tile's second stage, the
+  crossbar stage and the glue stages) are never laid out, and `make synth`
+  times them without wires or buffering (worst +582 ps, one net of 374 loads
+  in the glue).
+- The assertions inside a unit are disabled by the unit's reset input, which
+  is released one cycle before the unit's own stage releases its registers.
+  Nothing reaches a unit in that cycle at the router, but a unit testbench
+  must wait for the stage.
+- The reset wrapper gates its output with `rst_ni` in simulation only, so
+  that a stage with a random start value is low before the first clock
+  edge. The netlist has no such gate.
+- After a port reset `ready_o` rises two cycles after the last tail of a
+  tx discard begun in port reset. No test checks those two cycles exactly,
+  because that tail cannot be seen at the pins. `port_reset_tail` bounds it.
+- In gate-level simulation, arrays of 4,096 bits or fewer are flops in the
+  netlist and hold their last read word, so only the RAMs that map to
+  macros give undefined reads there.
 - The radix-64 bad-neighbor figures come from commit 9981e1c rather than
   966075e, because the testbench of 966075e took down one port's link at a
   time and reached only about 1 packet in 780 in the link-down class.
@@ -202,7 +226,9 @@ below gives its reason, and the sign-off notes give the runs behind it.
   the column buffer, the output VC allocator and the tx queue.
 - The tx credit proofs fix the pool sizes at three small pairs and the rx
   pool proof drives 4 of 8 VCs, because the solvers did not finish at the
-  reset values.
+  reset values. A pool task at the largest sizes (255 and 511) did not
+  finish in 600 seconds either, so those widths are checked by simulation
+  and an elaboration check only.
 - The router's random tests keep each sink from stalling past the watchdog
   timeout, so they never drain under random traffic, because the model
   cannot predict which packets a drain takes. Drains are covered by the

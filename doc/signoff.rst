@@ -370,12 +370,38 @@ Synthesis
 ---------
 
 The ``make synth`` figures come from synthesis without wire delays or clock
-uncertainty, so layout will take some of the margin. They come from commit
-655be39, before the RTL changes listed under Acceptance runs at radix 64.
+uncertainty. The dragonfly figures come from commit dbd8756, the first with
+the reset release stages, and took about 18 minutes (the tile's synthesis 14
+minutes at 1.6 GB). The Clos figures come from commit 655be39, before the RTL
+changes listed under Acceptance runs at radix 64 and before the reset stages.
 
 The tile is far larger than the architecture's estimate of about 30,000 cells
 for a radix-16 tile (209,000, see Layout). At radix 64 the switch alone is
-121,000 cells, mostly sideband and head registers of the row buffers.
+129,000 cells, mostly sideband and head registers of the row buffers.
+
+Reset release
+~~~~~~~~~~~~~
+
+The release passes the two-flop synchronizer, a stage per tile and one in
+front of the CSR block, and a stage per laid-out unit. Each timing run sees
+its segments whole: the router run times the synchronizer to the 64 tile
+reset pins through the tile's timing model, the tile run times the tile stage
+to the unit stages, and each block's layout times its own stage and the tree
+behind it. OpenSTA's ``check_setup`` does not list set and reset pins, so
+``syn/sta.tcl`` and ``syn/pnr_final.tcl`` read the slack of every set and
+reset pin that is not tied off, and the reports fail on a pin that no path
+reaches or on negative recovery or removal slack.
+
+We checked that the test fails on the old tree. A radix-4 tile and glue,
+synthesized by hand with ``syn/tile.mk`` and ``syn/top.mk`` outside a make
+target, had all 8,510 reset pins of the tile and 652 of the 654 in the glue
+untimed with the old false paths, and none with the stages. In ``make synth``
+(dragonfly, dbd8756) no reset pin is untimed, the worst recovery and removal
+between stages are +989 / +72 ps in the tile and +582 / +65 ps in the glue,
+and the synchronizer reaches the tile reset pins with +2,131 / +353 ps. The
+tree behind each unit's own stage is one unbuffered net before layout, so
+``make synth`` reports it in the path group ``block_reset`` (tile -30,204 ps,
+CSR block -4,176 ps) and leaves it to ``make pnr``.
 
 Layout
 ------

@@ -5,6 +5,7 @@ module okr_ram_1r1w #(
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,   // checks only
     input  logic             we_i,
     input  logic [AddrW-1:0] waddr_i,
     input  logic [Width-1:0] wdata_i,
@@ -149,19 +150,20 @@ module okr_ram_1r1w #(
   end
 
   // ASSERTIONS
-  // The wrapper has no reset, so these checks run from time zero.
+  // The storage has no reset. rst_ni only holds off the checks, because a caller's enables
+  // are random until its own reset has cleared them.
 `ifndef OKR_NO_ASSERT
   // The macros leave a read of the word being written undefined, and no caller needs one.
   same_address_a :
-  assert property (@(posedge clk_i) we_i && re_i |-> (waddr_i != raddr_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) we_i && re_i |-> (waddr_i != raddr_i))
   else $error("%m: read and write of address %0d in one cycle", raddr_i);
 
   if ((1 << AddrW) != Depth) begin : g_range_check
     waddr_in_range_a :
-    assert property (@(posedge clk_i) we_i |-> (waddr_i < AddrW'(Depth)))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) we_i |-> (waddr_i < AddrW'(Depth)))
     else $error("%m: write address %0d beyond depth %0d", waddr_i, Depth);
     raddr_in_range_a :
-    assert property (@(posedge clk_i) re_i |-> (raddr_i < AddrW'(Depth)))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> (raddr_i < AddrW'(Depth)))
     else $error("%m: read address %0d beyond depth %0d", raddr_i, Depth);
   end
 `endif

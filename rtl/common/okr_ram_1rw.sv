@@ -5,6 +5,7 @@ module okr_ram_1rw #(
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,   // checks only
     input  logic             req_i,
     input  logic             we_i,
     input  logic [AddrW-1:0] addr_i,
@@ -13,6 +14,10 @@ module okr_ram_1rw #(
 );
 
   `include "okr_assert.svh"
+
+  // A depth that is a power of two needs no range check, which leaves rst_ni unread.
+  logic unused_reset;
+  assign unused_reset = rst_ni;
 
 `ifdef OKR_RAM_X_UNREAD
   // UNKNOWN READ DATA
@@ -147,11 +152,12 @@ module okr_ram_1rw #(
   end
 
   // ASSERTIONS
-  // The wrapper has no reset, so these checks run from time zero.
+  // The storage has no reset. rst_ni only holds off the checks, because a caller's enables
+  // are random until its own reset has cleared them.
 `ifndef OKR_NO_ASSERT
   if ((1 << AddrW) != Depth) begin : g_range_check
     addr_in_range_a :
-    assert property (@(posedge clk_i) req_i |-> (addr_i < AddrW'(Depth)))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> (addr_i < AddrW'(Depth)))
     else $error("%m: address %0d beyond depth %0d", addr_i, Depth);
   end
 `endif

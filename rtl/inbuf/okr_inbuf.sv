@@ -127,6 +127,7 @@ module okr_inbuf #(
         .Width(FlitW)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_n),
         .req_i  (bank_we || bank_re),
         .we_i   (bank_we),
         .addr_i (bank_we ? wr_slot[BankSizeW-1:0] : rd_slot[BankSizeW-1:0]),
@@ -492,6 +493,7 @@ module okr_inbuf #(
       .Width(DescW)
   ) u_desc (
       .clk_i  (clk_i),
+      .rst_ni (rst_n),
       .we_i   (rel_i.valid),
       .waddr_i(rel_head[SlotIdxW-1:0]),
       .wdata_i({rel_i.desc, rel_i.vc}),

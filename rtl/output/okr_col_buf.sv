@@ -170,6 +170,7 @@ module okr_col_buf (
       .Width(RamW)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (col_valid_q),
       .waddr_i(waddr),
       .wdata_i({col_side_q.first, col_side_q.last, col_data_q}),

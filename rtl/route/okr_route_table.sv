@@ -49,6 +49,7 @@ module okr_route_table #(
         .Width(CodeW)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (bank_req[b]),
         .we_i   (bank_we[b]),
         .addr_i (bank_addr[b]),

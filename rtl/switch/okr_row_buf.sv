@@ -283,6 +283,7 @@ module okr_row_buf
       .Width(FlitW)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_n),
       .we_i   (in_valid_q),
       .waddr_i(wr_entry),
       .wdata_i(in_data_q),

@@ -406,17 +406,17 @@ CSR block -4,176 ps) and leaves it to ``make pnr``.
 Layout
 ------
 
-``make pnr`` has laid out five of the radix-16 tile's blocks (congestion,
-port CSR, route, switch allocator and the global CSR block) in the dragonfly
-build, and the global CSR block in the Clos build. The global CSR block was laid out
-again in both builds on commit 531fdb8, after its identity constant changed
-for version 1.0, with the flow's own make and the target ``finish`` from a
-clean clone, as ``make pnr`` runs each block. The runs took 37 minutes
-(dragonfly, 2 threads) and 26 minutes (Clos, 3 threads), beside other work.
-The figures of the earlier runs (commits 70e71a3 and 0ed3205) were within 31
-ps of these. The ingress, output, input
-buffer and row buffer blocks have no layout figure yet, nor have the Clos
-ingress, route and output blocks.
+Every block gained its own reset stage (see Reset release), so every earlier
+layout predates the present RTL. We laid out the congestion, port CSR and
+global CSR blocks again on commit e093db4 with ``make pnr`` at 2 threads, and
+the global CSR block of the Clos build beside it. Their RTL and the SDC are
+the same at 911ec82. The runs took 16 minutes (port CSR), 4 minutes
+(congestion) and 14 minutes (global CSR, each build), beside test runs on 8
+cores. Every reset pin is timed, and the reset recovery and removal slacks are
+in the README. The figures of the route block (commit ca1edcb) and the switch
+allocator (commit 759ea91) below come from before the reset stages. The
+ingress, output, input buffer and row buffer blocks have no layout figure yet,
+nor have the Clos ingress, route and output blocks.
 
 The partition comes from one synthesis of the radix-16 tile with its units
 kept, run by hand with the flow's synthesis step outside a make target:
@@ -446,12 +446,6 @@ kept, run by hand with the flow's synthesis step outside a make target:
 The input buffer is laid out whole, as one unit. The switch is laid out as
 its row buffer and its allocator, so ``make pnr`` lists ``row_buf`` and
 ``sw_alloc`` in its place.
-
-Port CSR
-~~~~~~~~
-
-The port CSR run used 60 ps of credited sending clock tree in its minimum
-input delays, not the 80 ps now in the SDC.
 
 Route
 ~~~~~

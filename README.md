@@ -131,12 +131,12 @@ what they left out is in the sign-off notes.
 | The same, Clos | 0 ps or more | tile +430 ps, router +451 ps | `make synth` | 655be39 |
 | Reset recovery and removal at 400 MHz, slow corner, after synthesis, between every two reset stages, dragonfly | no negative slack, no untimed set or reset pin | tile +989 / +72 ps, router +582 / +65 ps, synchronizer to the 64 tile reset pins +2,131 / +353 ps, no pin untimed (the synchronizer's two take the asynchronous `rst_ni`) | `make synth` | dbd8756 |
 | Tile size at radix 64, dragonfly | none set | 324,000 cells and 78 RAM macros (switch 129,000, input buffer 77,000, output 45,000, route 35,000, ingress 29,000, port CSR 7,000) | `make synth` | dbd8756 |
-| Layout, radix-16 congestion block, dragonfly, 400 MHz | routed, no DRC, no negative setup or hold slack at either corner | setup +532 / +916 ps, hold +26 / +60 ps (slow / fast), 0 DRC, 0 unrouted | `make pnr` | not recorded |
-| Layout, radix-16 port CSR block, dragonfly | as above | setup +764 / +1,041 ps, hold +28 / +33 ps, 0 DRC, 0 unrouted | `make pnr` | not recorded |
-| Layout, radix-16 global CSR block, dragonfly, 7,693 cells | as above | setup +489 / +910 ps, hold +27 / +28 ps, 0 DRC, 0 unrouted | `make pnr` (the flow's `finish` from a clean clone, read by `syn/pnr_report.py`) | 531fdb8 |
-| Layout, radix-16 global CSR block, Clos, 7,719 cells | as above | setup +488 / +911 ps, hold +29 / +28 ps, 0 DRC, 0 unrouted | `make pnr` (the flow's `finish` from a clean clone, read by `syn/pnr_report.py`) | 531fdb8 |
-| Layout, radix-16 route block, dragonfly, 33,524 cells and 8 RAM macros | as above | setup +56 / +674 ps, hold +52 / +20 ps, 0 DRC, 0 unrouted | `make pnr` (detailed routing resumed by hand, see the sign-off notes, Layout) | ca1edcb (route RTL unchanged since) |
-| Layout, radix-16 switch allocator, dragonfly, 11,872 cells | as above | setup +34 / +869 ps, hold +33 / +39 ps, 0 DRC, 0 unrouted | `make pnr` (the flow's `finish` from a clean clone, read by `syn/pnr_report.py`, see the sign-off notes, Layout) | 759ea91 (switch RTL unchanged since) |
+| Layout, radix-16 congestion block, dragonfly, 974 cells, 400 MHz | routed, no DRC, no negative setup, hold, recovery or removal slack at either corner, no untimed reset pin | setup +385 / +858 ps, hold +18 / +41 ps (slow / fast), recovery +1,319 / +1,284 ps, removal +18 / +41 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
+| Layout, radix-16 port CSR block, dragonfly, 9,560 cells | as above | setup +851 / +1,086 ps, hold +38 / +33 ps, recovery +1,284 / +1,275 ps, removal +40 / +57 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
+| Layout, radix-16 global CSR block, dragonfly, 7,710 cells | as above | setup +508 / +950 ps, hold +28 / +28 ps, recovery +1,284 / +1,272 ps, removal +41 / +45 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
+| Layout, radix-16 global CSR block, Clos, 7,684 cells | as above | setup +550 / +947 ps, hold +30 / +29 ps, recovery +1,279 / +1,271 ps, removal +46 / +44 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
+| Layout, radix-16 route block, dragonfly, 33,524 cells and 8 RAM macros | routed, no DRC, no negative setup or hold slack at either corner | setup +56 / +674 ps, hold +52 / +20 ps, 0 DRC, 0 unrouted | `make pnr` (detailed routing resumed by hand, see the sign-off notes, Layout) | ca1edcb (before the reset stages) |
+| Layout, radix-16 switch allocator, dragonfly, 11,872 cells | routed, no DRC, no negative setup or hold slack at either corner | setup +34 / +869 ps, hold +33 / +39 ps, 0 DRC, 0 unrouted | `make pnr` (the flow's `finish` from a clean clone, read by `syn/pnr_report.py`, see the sign-off notes, Layout) | 759ea91 (before the reset stages) |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (562,705 and 561,325 cells, with 128 RAM macros each) | `make gls_reset` | b8810f7 |
 | Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist, with 1,600 packets (7,817 flits) delivered in 6,529 cycles and 0 errors, and `clos2x2` `random` seed 1 on the Clos netlist, with 1,600 packets (7,980 flits) in 7,732 cycles and 0 errors. Both match the RTL run of the same test | `make gls_test` | b8810f7 |
 
@@ -242,8 +242,11 @@ below gives its reason, and the sign-off notes give the runs behind it.
   once and the credit loop alone moves the rate by about 1%. No drain is
   seen. The reference is kept until a change to the same sinks with the
   watchdog off is decided.
-- `make pnr` has not laid out the ingress, output, input buffer and row
-  buffer blocks, nor the Clos ingress, route and output blocks (sign-off
+- `make pnr` has laid out only the congestion, port CSR and global CSR
+  blocks on the present RTL. The route block and the switch allocator were
+  laid out before every block gained its own reset stage, and need a new run.
+  The ingress, output, input buffer and row buffer blocks, and the Clos
+  ingress, route and output blocks, have never been laid out (sign-off
   notes, Layout).
 - The ingress block's last layout met setup by 10 ps after global routing
   and was stopped in detailed routing. Its destination and role checks have
@@ -251,8 +254,6 @@ below gives its reason, and the sign-off notes give the runs behind it.
   present RTL.
 - The route block's layout figure comes from a `make pnr` run whose detailed
   routing was resumed by hand from the saved global route.
-- The port CSR layout used 60 ps of credited sending clock tree in its
-  minimum input delays, not the 80 ps now in the SDC.
 - The layout partition comes from a synthesis of the radix-16 tile run by
   hand outside a make target.
 - The `make synth` figures have no wire delays, and neither they nor the

@@ -11,12 +11,19 @@ what we tried that did not work.
 Test runs
 ---------
 
-We ran ``make ci`` with ``JOBS=8`` on a clean clone of commit 09b1c6a with an
+We ran ``make ci`` with ``JOBS=8`` on a clean clone of commit 911ec82 with an
 empty ``HOME``. Its figures, and those of its coverage, formal and mutant
-steps, are in the results table of the README. From its 11th minute the 8
+steps, are in the results table of the README. For its first 3 minutes the 8
 cores also ran the layout of the global CSR block at 2 threads. The check
-before it, of commit 5ed39cb, took 29 minutes 54 seconds and 154 CPU minutes
-for 376 tests, beside one radix-4 test build at a time.
+before it, of commit 09b1c6a, took 28 minutes and 166 CPU minutes for 390
+tests beside a layout for most of its run.
+
+Before merging, the changes of this round ran these subsets: the radix-4
+router, input buffer, route and switch and output tests after the merge of
+the reset stages, the port reset rule and the RAM read model (344 tests, no
+failure after the RAM wrapper's checks were held off in reset), and
+``port_reset_stress`` at radix 4 and 16 in both builds. The runs of each
+change before its merge are in its commit messages.
 
 The radix-16 testbenches link one tile library per build variant instead of
 a flat router with the tile's code emitted once per tile.

@@ -100,7 +100,7 @@ what they left out is in the sign-off notes.
 
 | Figure | Target | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| `make ci` on a clean clone, `JOBS=8`, 8 cores | aims at half an hour | 28 minutes 0 seconds and 166 CPU minutes (157 user, 8 system), 390 tests with no unexpected failure, beside a small layout at 2 threads | `make ci` | 09b1c6a |
+| `make ci` on a clean clone, `JOBS=8`, 8 cores | aims at half an hour | 15 minutes 1 second and 88 CPU minutes (82 user, 6 system), 408 tests with no unexpected failure | `make ci` | 911ec82 |
 | Zero-load latency, header in to header out, 1 / 5 / 9 flits, radix 4 and 16, both builds | at most 24 cycles | 17 / 17 / 20 cycles | `make test` (`latency`) | not recorded |
 | The same at radix 64, both builds | at most 24 cycles | 17 / 17 / 20 cycles | `make accept` (`latency`) | 966075e |
 | Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 95.1% dragonfly, 98.2% Clos | `make accept` (`throughput`) | 966075e |
@@ -124,9 +124,9 @@ what they left out is in the sign-off notes.
 | Port ready again after a link-down under full load | none set (testbench bound 8 cycles) | 3 cycles after `link_up_i` falls, no good packet lost | `make test` (`link_flap`) | not recorded |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) | not recorded |
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) | not recorded |
-| Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each | `make mutants` | 09b1c6a |
-| Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,889 of 2,896) and 98.1% of branches (202 of 206) for the design, every unit at 98.9% of lines and 94.1% of branches or more, 95 of 95 cover points hit, over the 390 tests that passed | `make coverage` | 09b1c6a |
-| Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached (tasks in the sign-off notes, Formal), in 170 seconds and 748 CPU seconds with eight tasks at a time. The manual task `inbuf:chains_16` is left out | `make formal` | 09b1c6a |
+| Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each | `make mutants` | 911ec82 |
+| Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,908 of 2,915) and 98.0% of branches (201 of 205) for the design, every unit at 98.9% of lines and 94.1% of branches or more, 95 of 95 cover points hit, over the 408 tests that passed | `make coverage` | 911ec82 |
+| Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached (tasks in the sign-off notes, Formal), in 99 seconds and 366 CPU seconds with eight tasks at a time. The manual task `inbuf:chains_16` is left out | `make formal` | 911ec82 |
 | Worst setup slack at 400 MHz, slow corner, after synthesis, no wire delays or clock uncertainty, dragonfly | 0 ps or more | tile +406 ps, router +769 ps (hold +47 and +67 ps) | `make synth` | dbd8756 |
 | The same, Clos | 0 ps or more | tile +430 ps, router +451 ps | `make synth` | 655be39 |
 | Reset recovery and removal at 400 MHz, slow corner, after synthesis, between every two reset stages, dragonfly | no negative slack, no untimed set or reset pin | tile +989 / +72 ps, router +582 / +65 ps, synchronizer to the 64 tile reset pins +2,131 / +353 ps, no pin untimed (the synchronizer's two take the asynchronous `rst_ni`) | `make synth` | dbd8756 |

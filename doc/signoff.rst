@@ -22,8 +22,20 @@ Before merging, the changes of this round ran these subsets: the radix-4
 router, input buffer, route and switch and output tests after the merge of
 the reset stages, the port reset rule and the RAM read model (344 tests, no
 failure after the RAM wrapper's checks were held off in reset), and
-``port_reset_stress`` at radix 4 and 16 in both builds. The runs of each
-change before its merge are in its commit messages.
+``port_reset_stress`` at radix 4 and 16 in both builds. Before its merge each
+change ran on its own:
+
+* the port reset rule: the 152 radix-4 router tests, the 80 input buffer
+  tests, the rx credit proofs and mutants M01 to M05,
+* the tx credit assertions: the 66 switch and output tests, the tx credit
+  and output proofs and mutants M21 to M25,
+* the RAM read model: the 152 radix-4 router tests, 188 unit tests, six
+  radix-16 runs, the nine proofs that read RAM data and 15 mutants,
+* the reset stages: lint, elab, the 152 radix-4 router tests, 188 unit tests,
+  every proof and ``make synth`` of the dragonfly build.
+
+Each new test was shown to fail on the RTL before its fix, where it has one,
+and on a scratch copy with its expectation broken.
 
 The radix-16 testbenches link one tile library per build variant instead of
 a flat router with the tile's code emitted once per tile.

@@ -127,18 +127,17 @@ what they left out is in the sign-off notes.
 | Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each | `make mutants` | 911ec82 |
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,908 of 2,915) and 98.0% of branches (201 of 205) for the design, every unit at 98.9% of lines and 94.1% of branches or more, 95 of 95 cover points hit, over the 408 tests that passed | `make coverage` | 911ec82 |
 | Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached (tasks in the sign-off notes, Formal), in 99 seconds and 366 CPU seconds with eight tasks at a time. The manual task `inbuf:chains_16` is left out | `make formal` | 911ec82 |
-| Worst setup slack at 400 MHz, slow corner, after synthesis, no wire delays or clock uncertainty, dragonfly | 0 ps or more | tile +406 ps, router +769 ps (hold +47 and +67 ps) | `make synth` | dbd8756 |
-| The same, Clos | 0 ps or more | tile +430 ps, router +451 ps | `make synth` | 655be39 |
-| Reset recovery and removal at 400 MHz, slow corner, after synthesis, between every two reset stages, dragonfly | no negative slack, no untimed set or reset pin | tile +989 / +72 ps, router +582 / +65 ps, synchronizer to the 64 tile reset pins +2,131 / +353 ps, no pin untimed (the synchronizer's two take the asynchronous `rst_ni`) | `make synth` | dbd8756 |
-| Tile size at radix 64, dragonfly | none set | 324,000 cells and 78 RAM macros (switch 129,000, input buffer 77,000, output 45,000, route 35,000, ingress 29,000, port CSR 7,000) | `make synth` | dbd8756 |
+| Worst setup slack at 400 MHz, slow corner, after synthesis, no wire delays or clock uncertainty | 0 ps or more | dragonfly: tile +419 ps, router +769 ps. Clos: tile +412 ps, router +816 ps (hold +47 and +67 ps in both) | `make synth` | 7b62a35 |
+| Reset recovery and removal at 400 MHz, slow corner, after synthesis, between every two reset stages | no negative slack, no untimed set or reset pin | both builds: tile +989 / +72 ps, router +582 / +65 ps, synchronizer to the 64 tile reset pins +2,131 / +353 ps, no pin untimed (the synchronizer's two take the asynchronous `rst_ni`) | `make synth` | 7b62a35 |
+| Tile size at radix 64 | none set | dragonfly 322,700 cells and 78 RAM macros (switch 129,700, input buffer 74,900, output 45,400, route 35,000, ingress 28,900, port CSR 7,200), Clos 318,200 | `make synth` | 7b62a35 |
 | Layout, radix-16 congestion block, dragonfly, 974 cells, 400 MHz | routed, no DRC, no negative setup, hold, recovery or removal slack at either corner, no untimed reset pin | setup +385 / +858 ps, hold +18 / +41 ps (slow / fast), recovery +1,319 / +1,284 ps, removal +18 / +41 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
 | Layout, radix-16 port CSR block, dragonfly, 9,560 cells | as above | setup +851 / +1,086 ps, hold +38 / +33 ps, recovery +1,284 / +1,275 ps, removal +40 / +57 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
 | Layout, radix-16 global CSR block, dragonfly, 7,710 cells | as above | setup +508 / +950 ps, hold +28 / +28 ps, recovery +1,284 / +1,272 ps, removal +41 / +45 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
 | Layout, radix-16 global CSR block, Clos, 7,684 cells | as above | setup +550 / +947 ps, hold +30 / +29 ps, recovery +1,279 / +1,271 ps, removal +46 / +44 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
 | Layout, radix-16 route block, dragonfly, 33,524 cells and 8 RAM macros | routed, no DRC, no negative setup or hold slack at either corner | setup +56 / +674 ps, hold +52 / +20 ps, 0 DRC, 0 unrouted | `make pnr` (detailed routing resumed by hand, see the sign-off notes, Layout) | ca1edcb (before the reset stages) |
 | Layout, radix-16 switch allocator, dragonfly, 11,872 cells | routed, no DRC, no negative setup or hold slack at either corner | setup +34 / +869 ps, hold +33 / +39 ps, 0 DRC, 0 unrouted | `make pnr` (the flow's `finish` from a clean clone, read by `syn/pnr_report.py`, see the sign-off notes, Layout) | 759ea91 (before the reset stages) |
-| Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset, in the dragonfly and Clos builds (562,705 and 561,325 cells, with 128 RAM macros each) | `make gls_reset` | b8810f7 |
-| Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist, with 1,600 packets (7,817 flits) delivered in 6,529 cycles and 0 errors, and `clos2x2` `random` seed 1 on the Clos netlist, with 1,600 packets (7,980 flits) in 7,732 cycles and 0 errors. Both match the RTL run of the same test | `make gls_test` | b8810f7 |
+| Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset in the dragonfly build (561,622 cells with 128 RAM macros) | `make gls_reset` | 7b62a35 |
+| Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist, with 1,600 packets (7,817 flits) delivered in 6,529 cycles and 0 errors, as in the RTL run | `make gls_test` | 7b62a35 |
 
 Layout slacks are at zero clock uncertainty, ideal input transitions and no
 output load.
@@ -148,11 +147,13 @@ output load.
 No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`. Each issue
 below gives its reason, and the sign-off notes give the runs behind it.
 
-- The radix-64 runs and the Clos `make synth` figures predate several RTL
-  changes (sign-off notes, Acceptance runs at radix 64), among them the
-  reset release stages, the port reset rule and the RAM read model. The
-  gate-level figures predate the same three changes. They will be measured
-  again on the release tree.
+- The radix-64 runs predate several RTL changes (sign-off notes, Acceptance
+  runs at radix 64), among them the reset release stages, the port reset
+  rule and the RAM read model. They will be measured again on the release
+  tree. The gate-level checks have run on the present RTL in the dragonfly
+  build only.
+- The router run of `make synth` lists the 64 `tx_flit_o` ports as
+  unconstrained endpoints, which has not been explained.
 - The buffered reset trees are timed only by the radix-16 layouts. The
   radix-64 trees of the input buffer, output, route unit and switch are
   larger and are never timed buffered. The reset segments outside the units

@@ -389,10 +389,11 @@ Synthesis
 ---------
 
 The ``make synth`` figures come from synthesis without wire delays or clock
-uncertainty. The dragonfly figures come from commit dbd8756, the first with
-the reset release stages, and took about 18 minutes (the tile's synthesis 14
-minutes at 1.6 GB). The Clos figures come from commit 655be39, before the RTL
-changes listed under Acceptance runs at radix 64 and before the reset stages.
+uncertainty. The figures of both builds come from commit 7b62a35, whose RTL
+is that of the last ``make ci`` check, with both builds run at once at 2
+threads each. A run of commit dbd8756, the first with the reset stages, took
+about 18 minutes in the dragonfly build (the tile's synthesis 14 minutes at
+1.6 GB) and gave the same reset figures.
 
 The tile is far larger than the architecture's estimate of about 30,000 cells
 for a radix-16 tile (209,000, see Layout). At radix 64 the switch alone is
@@ -415,7 +416,7 @@ We checked that the test fails on the old tree. A radix-4 tile and glue,
 synthesized by hand with ``syn/tile.mk`` and ``syn/top.mk`` outside a make
 target, had all 8,510 reset pins of the tile and 652 of the 654 in the glue
 untimed with the old false paths, and none with the stages. In ``make synth``
-(dragonfly, dbd8756) no reset pin is untimed, the worst recovery and removal
+(both builds, 7b62a35) no reset pin is untimed, the worst recovery and removal
 between stages are +989 / +72 ps in the tile and +582 / +65 ps in the glue,
 and the synchronizer reaches the tile reset pins with +2,131 / +353 ps. The
 tree behind each unit's own stage is one unbuffered net before layout, so
@@ -564,6 +565,13 @@ layout of this RTL yet.
 
 Gate level
 ----------
+
+``make gls_reset`` and ``make gls_test`` passed in the dragonfly build on the
+netlist of commit 7b62a35, whose RTL is that of the last ``make ci`` check
+(561,622 cells). The netlist and the reset check took 8 minutes and the test
+7 minutes at three jobs, beside the two synthesis runs. The Clos build was
+not run on this RTL before the figures were written. The paragraphs below
+are of earlier netlists.
 
 ``make gls_reset`` and ``make gls_test`` passed in both builds on the
 netlists of commit b8810f7, whose RTL is that of the last ``make ci`` check.

@@ -566,12 +566,12 @@ layout of this RTL yet.
 Gate level
 ----------
 
-``make gls_reset`` and ``make gls_test`` passed in the dragonfly build on the
-netlist of commit 7b62a35, whose RTL is that of the last ``make ci`` check
-(561,622 cells). The netlist and the reset check took 8 minutes and the test
-7 minutes at three jobs, beside the two synthesis runs. The Clos build was
-not run on this RTL before the figures were written. The paragraphs below
-are of earlier netlists.
+``make gls_reset`` and ``make gls_test`` passed in both builds on the
+netlists of commit 7b62a35, whose RTL is that of the last ``make ci`` check
+(561,622 cells dragonfly, 561,551 Clos). In the dragonfly build the netlist
+and the reset check took 8 minutes and the test 7 minutes at three jobs,
+beside the two synthesis runs, and the Clos build took about 19 minutes in
+all at four jobs. The paragraphs below are of earlier netlists.
 
 ``make gls_reset`` and ``make gls_test`` passed in both builds on the
 netlists of commit b8810f7, whose RTL is that of the last ``make ci`` check.

@@ -136,8 +136,8 @@ what they left out is in the sign-off notes.
 | Layout, radix-16 global CSR block, Clos, 7,684 cells | as above | setup +550 / +947 ps, hold +30 / +29 ps, recovery +1,279 / +1,271 ps, removal +46 / +44 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
 | Layout, radix-16 route block, dragonfly, 33,524 cells and 8 RAM macros | routed, no DRC, no negative setup or hold slack at either corner | setup +56 / +674 ps, hold +52 / +20 ps, 0 DRC, 0 unrouted | `make pnr` (detailed routing resumed by hand, see the sign-off notes, Layout) | ca1edcb (before the reset stages) |
 | Layout, radix-16 switch allocator, dragonfly, 11,872 cells | routed, no DRC, no negative setup or hold slack at either corner | setup +34 / +869 ps, hold +33 / +39 ps, 0 DRC, 0 unrouted | `make pnr` (the flow's `finish` from a clean clone, read by `syn/pnr_report.py`, see the sign-off notes, Layout) | 759ea91 (before the reset stages) |
-| Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset in the dragonfly build (561,622 cells with 128 RAM macros) | `make gls_reset` | 7b62a35 |
-| Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist, with 1,600 packets (7,817 flits) delivered in 6,529 cycles and 0 errors, as in the RTL run | `make gls_test` | 7b62a35 |
+| Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset in the dragonfly and Clos builds (561,622 and 561,551 cells, with 128 RAM macros each) | `make gls_reset` | 7b62a35 |
+| Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist, with 1,600 packets (7,817 flits) delivered in 6,529 cycles and 0 errors, and `clos2x2` `random` seed 1 on the Clos netlist, with 1,600 packets (7,980 flits) in 7,732 cycles and 0 errors. Both match the RTL run of the same test | `make gls_test` | 7b62a35 |
 
 Layout slacks are at zero clock uncertainty, ideal input transitions and no
 output load.
@@ -150,8 +150,7 @@ below gives its reason, and the sign-off notes give the runs behind it.
 - The radix-64 runs predate several RTL changes (sign-off notes, Acceptance
   runs at radix 64), among them the reset release stages, the port reset
   rule and the RAM read model. They will be measured again on the release
-  tree. The gate-level checks have run on the present RTL in the dragonfly
-  build only.
+  tree.
 - The router run of `make synth` lists the 64 `tx_flit_o` ports as
   unconstrained endpoints, which has not been explained.
 - The buffered reset trees are timed only by the radix-16 layouts. The

@@ -395,6 +395,12 @@ threads each. A run of commit dbd8756, the first with the reset stages, took
 about 18 minutes in the dragonfly build (the tile's synthesis 14 minutes at
 1.6 GB) and gave the same reset figures.
 
+The router run lists bit 256 of each port's ``tx_flit_o`` as an unconstrained
+endpoint. That bit is the flit's poison flag, which the output ties low (a tie
+cell in the tile netlist of 7b62a35, read by hand), and the tile's timing model
+has no arc for a constant output. ``syn/report.py`` accepts that bit alone and
+fails on any other unconstrained endpoint.
+
 The tile is far larger than the architecture's estimate of about 30,000 cells
 for a radix-16 tile (209,000, see Layout). At radix 64 the switch alone is
 129,000 cells, mostly sideband and head registers of the row buffers.

@@ -7,6 +7,8 @@ from pathlib import Path
 
 MAX_FLOP_ARRAY_BITS = 4096
 PATH_COUNT = 10
+LINK_FLIT_BITS = 263  # valid, first, last, vc, poison, data
+POISON_BIT = 256
 
 COUNT_LINE = re.compile(r"^\s+(\d+)\s+(\S+)\s+(\S.*)$")
 STAT_IGNORED = re.compile(
@@ -161,6 +163,15 @@ def parse_checks(path):
     return warnings
 
 
+def tied_poison(name):
+    """True for the poison bit of a tx flit, which the output ties low.
+
+    The tile's timing model has no arc for a constant output, so the router run lists
+    that bit of every port as an unconstrained endpoint."""
+    bit = re.fullmatch(r"tx_flit_o\[(\d+)\]", name)
+    return bit is not None and int(bit.group(1)) % LINK_FLIT_BITS == POISON_BIT
+
+
 def fold(name):
     """One name for every bit of a bus and every tile of the array."""
     name = re.sub(r"\$_\w+_(?=/|$)", "", name)
@@ -259,7 +270,9 @@ def main():
         for kind, items in warnings.items():
             buses = sorted({fold(item) for item in items})
             print(f"  check_setup: {len(items)} {kind}: {', '.join(buses[:6])}")
-            if kind != "unconstrained endpoints":
+            if kind == "unconstrained endpoints":
+                items = [item for item in items if not tied_poison(item)]
+            if items:
                 failures.append(f"{mode}: {len(items)} {kind}")
 
         # Every segment between two reset stages is judged here, and the tree behind each

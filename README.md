@@ -151,8 +151,6 @@ below gives its reason, and the sign-off notes give the runs behind it.
   runs at radix 64), among them the reset release stages, the port reset
   rule and the RAM read model. They will be measured again on the release
   tree.
-- The router run of `make synth` lists the 64 `tx_flit_o` ports as
-  unconstrained endpoints, which has not been explained.
 - The buffered reset trees are timed only by the radix-16 layouts. The
   radix-64 trees of the input buffer, output, route unit and switch are
   larger and are never timed buffered. The reset segments outside the units

@@ -157,7 +157,7 @@ GLS_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) 
 GLS_MODELS   = $(shell cat rtl/common/asap7_models/asap7_models.f)
 GLS_SEQ      = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*SEQ_RVT*.v)
 GLS_BLOCKS   = okr_ingress okr_inbuf okr_route okr_switch okr_output okr_port_csr
-GLS_FLAGS    = -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
+GLS_FLAGS    = +incdir+rtl/common -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 
 gls: gls_test gls_reset
 
@@ -193,7 +193,7 @@ gls_test: $(GLS_NETLIST)
 	  && ! grep -q '^TEST FAILED' $(GLS_WORK)/test_$(GLS_BUILD).log
 
 gls_reset: $(GLS_NETLIST)
-	iverilog -g2012 -o $(GLS_WORK)/reset_$(GLS_BUILD).vvp -s tb_gls_reset \
+	iverilog -g2012 -I rtl/common -o $(GLS_WORK)/reset_$(GLS_BUILD).vvp -s tb_gls_reset \
 	  dv/gls/tb_gls_reset.sv $(GLS_NETLIST) $(GLS_MODELS) $(GLS_CELLS) \
 	  > $(GLS_WORK)/reset_$(GLS_BUILD).build.log 2>&1 \
 	  || { echo "gls_reset: build failed, see $(GLS_WORK)/reset_$(GLS_BUILD).build.log"; exit 1; }

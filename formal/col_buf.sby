@@ -23,6 +23,7 @@ async2sync
 
 [files]
 ../rtl/common/okr_assert.svh
+../rtl/common/okr_ram_unknown.svh
 ../rtl/pkg/okr_pkg.sv
 ../rtl/common/okr_rr_arb.sv
 ../rtl/common/okr_ram_1r1w.sv

@@ -30,6 +30,7 @@ traffic: memory_map
 
 [files]
 ../rtl/common/okr_assert.svh
+../rtl/common/okr_ram_unknown.svh
 ../rtl/pkg/okr_pkg.sv
 ../rtl/common/okr_reset_sync.sv
 ../rtl/common/okr_fifo.sv

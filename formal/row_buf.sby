@@ -18,6 +18,7 @@ async2sync
 
 [files]
 ../rtl/common/okr_assert.svh
+../rtl/common/okr_ram_unknown.svh
 ../rtl/pkg/okr_pkg.sv
 ../rtl/common/okr_reset_sync.sv
 ../rtl/common/okr_ram_1r1w.sv

@@ -16,24 +16,12 @@ module okr_ram_1r1w #(
 
   `include "okr_assert.svh"
 
-`ifdef OKR_RAM_X_UNREAD
-  // UNKNOWN READ DATA
-  // Without X, --x-assign unique makes each 'x one constant for the whole run, which a
-  // consumer of stale data can pass with, so simulation draws a new random word instead.
-  localparam int unsigned RandWords = (Width + 31) / 32;
+  `include "okr_ram_unknown.svh"
 
-  function automatic logic [Width-1:0] unknown_word();
-`ifdef VERILATOR
-    logic [Width-1:0] word;
-    word = '0;
-    for (int i = 0; i < RandWords; i++) begin
-      word = (word << 32) | Width'($urandom);
-    end
-    return word;
+`ifdef OKR_RAM_X_UNREAD
+  localparam bit UnreadUnknown = 1'b1;
 `else
-    return 'x;
-`endif
-  endfunction
+  localparam bit UnreadUnknown = 1'b0;
 `endif
 
 `ifdef OKR_ASAP7_MACROS
@@ -132,17 +120,11 @@ module okr_ram_1r1w #(
       if (we_i) begin
         mem_q[waddr_i] <= wdata_i;
       end
-`ifdef OKR_RAM_X_UNREAD
-      if (re_i && !(we_i && (waddr_i == raddr_i))) begin
+      if (re_i && !(UnreadUnknown && we_i && (waddr_i == raddr_i))) begin
         rdata_q <= mem_q[raddr_i];
-      end else begin
+      end else if (UnreadUnknown) begin
         rdata_q <= unknown_word();
       end
-`else
-      if (re_i) begin
-        rdata_q <= mem_q[raddr_i];
-      end
-`endif
     end
 
     assign rdata_o = rdata_q;

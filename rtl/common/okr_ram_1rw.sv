@@ -19,24 +19,12 @@ module okr_ram_1rw #(
   logic unused_reset;
   assign unused_reset = rst_ni;
 
-`ifdef OKR_RAM_X_UNREAD
-  // UNKNOWN READ DATA
-  // Without X, --x-assign unique makes each 'x one constant for the whole run, which a
-  // consumer of stale data can pass with, so simulation draws a new random word instead.
-  localparam int unsigned RandWords = (Width + 31) / 32;
+  `include "okr_ram_unknown.svh"
 
-  function automatic logic [Width-1:0] unknown_word();
-`ifdef VERILATOR
-    logic [Width-1:0] word;
-    word = '0;
-    for (int i = 0; i < RandWords; i++) begin
-      word = (word << 32) | Width'($urandom);
-    end
-    return word;
+`ifdef OKR_RAM_X_UNREAD
+  localparam bit UnreadUnknown = 1'b1;
 `else
-    return 'x;
-`endif
-  endfunction
+  localparam bit UnreadUnknown = 1'b0;
 `endif
 
 `ifdef OKR_ASAP7_MACROS
@@ -134,17 +122,11 @@ module okr_ram_1rw #(
       if (req_i && we_i) begin
         mem_q[addr_i] <= wdata_i;
       end
-`ifdef OKR_RAM_X_UNREAD
       if (req_i && !we_i) begin
         rdata_q <= mem_q[addr_i];
-      end else begin
+      end else if (UnreadUnknown) begin
         rdata_q <= unknown_word();
       end
-`else
-      if (req_i && !we_i) begin
-        rdata_q <= mem_q[addr_i];
-      end
-`endif
     end
 
     assign rdata_o = rdata_q;

@@ -157,10 +157,12 @@ def run_one(row, selection, pool_fds, jobs, coverage):
         handle.write(text + result.stderr)
     # Only the result is kept: a CI run builds every mutant and must fit a small disk.
     shutil.rmtree(os.path.join(work, "build"), ignore_errors=True)
-    # A wall-clock time-out is no kill. The testbench's cycle watchdog reports a failure.
+    # Only a failed check kills: a TEST FAILED line (the testbench's cycle watchdog among them)
+    # or a simulator error such as a failed assertion. A wall-clock time-out, a build failure
+    # or a crash with no message is no kill.
     fails = [l for l in text.splitlines() if l.startswith("FAIL ")]
     killers = [l.split()[1].rstrip(":") for l in fails
-               if "time-out" not in l and "build failed" not in l]
+               if ("TEST FAILED" in l or "%Error" in l) and "wall-clock time-out" not in l]
     # An xfail test reports XFAIL, never FAIL, so it cannot kill a mutant.
     if " tests, " not in text or "\nERROR " in "\n" + text:
         return row, "NORUN   ", False, []

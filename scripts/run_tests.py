@@ -218,6 +218,7 @@ def run(test, out, timeout, pool):
            f"+verilator+seed+{test['seed'] + 1}", f"+verilator+coverage+file+{cover_path}"]
     token = pool.acquire()
     start = time.monotonic()
+    timed_out = False
     try:
         result = subprocess.run(cmd, capture_output=True, text=True, timeout=timeout)
         text = result.stdout + result.stderr
@@ -225,6 +226,7 @@ def run(test, out, timeout, pool):
     except subprocess.TimeoutExpired as expired:
         text = (expired.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n"
         code = -1
+        timed_out = True
     finally:
         pool.release(token)
     seconds = time.monotonic() - start
@@ -234,7 +236,15 @@ def run(test, out, timeout, pool):
     failed = [l for l in text.splitlines() if l.startswith("TEST FAILED")]
     metrics = [l for l in text.splitlines() if l.startswith("METRIC ")]
     ok = code == 0 and len(passed) == 1 and not failed
-    reason = failed[0] if failed else ("no result line" if not passed else f"exit code {code}")
+    if timed_out:
+        reason = "wall-clock time-out"
+    elif failed:
+        reason = failed[0]
+    elif not passed:
+        errors = [l.strip() for l in text.splitlines() if l.startswith("%Error")]
+        reason = f"no result line, {errors[0]}" if errors else f"no result line, exit code {code}"
+    else:
+        reason = f"exit code {code}"
     return tag, test["xfail"], ok, reason, metrics, log_path, seconds
 
 

@@ -119,23 +119,26 @@ synth:
 # PNR
 # The radix-16 router (4 by 4 tiles) is laid out unit by unit on ASAP7 from one
 # configuration (syn/pnr.mk) and one SDC, and each block is run from a clean start.
+# Only the blocks that take the build as a parameter are laid out again for Clos.
 PNR_WORK   ?= $(CURDIR)/build/pnr
-PNR_BUILD  ?= dragonfly
-PNR_BLOCKS ?= port_csr congestion ingress route output inbuf row_buf sw_alloc csr
+PNR_BUILDS ?= dragonfly clos
+PNR_BLOCKS_dragonfly = port_csr congestion ingress route output inbuf row_buf sw_alloc csr
+PNR_BLOCKS_clos      = ingress route output csr
 PNR_CORES  ?= 3
 PNR_FLOW    = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-              WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) DESIGN_CONFIG=syn/pnr.mk OKR_BUILD=$(PNR_BUILD)
+              WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) DESIGN_CONFIG=syn/pnr.mk
 
 pnr:
 	@status=0; \
 	mkdir -p $(PNR_WORK); \
-	for b in $(PNR_BLOCKS); do \
-	  echo "pnr: $$b"; \
-	  $(PNR_FLOW) OKR_BLOCK=$$b clean_all > /dev/null; \
-	  $(PNR_FLOW) OKR_BLOCK=$$b finish > $(PNR_WORK)/$$b.log 2>&1 \
-	    || { echo "pnr: the flow failed for $$b, see $(PNR_WORK)/$$b.log"; status=1; }; \
+	$(foreach v,$(PNR_BUILDS),for b in $(or $(PNR_BLOCKS),$(PNR_BLOCKS_$(v))); do \
+	  echo "pnr: $(v) $$b"; \
+	  $(PNR_FLOW) OKR_BUILD=$(v) OKR_BLOCK=$$b clean_all > /dev/null; \
+	  $(PNR_FLOW) OKR_BUILD=$(v) OKR_BLOCK=$$b finish > $(PNR_WORK)/$(v)_$$b.log 2>&1 \
+	    || { echo "pnr: the flow failed for $(v) $$b, see $(PNR_WORK)/$(v)_$$b.log"; status=1; }; \
 	done; \
-	python3 syn/pnr_report.py --work $(PNR_WORK) --variant $(PNR_BUILD)_4x4 $(PNR_BLOCKS) || status=1; \
+	python3 syn/pnr_report.py --work $(PNR_WORK) --variant $(v)_4x4 \
+	  $(or $(PNR_BLOCKS),$(PNR_BLOCKS_$(v))) || status=1;) \
 	exit $$status
 
 # GATE LEVEL

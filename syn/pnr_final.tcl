@@ -43,9 +43,13 @@ puts $report "reset untimed $untimed"
 set check_file $::env(REPORTS_DIR)/6_okr_check.rpt
 check_setup -verbose -unconstrained_endpoints > $check_file
 set check [open $check_file]
-set unconstrained 0
-regexp {There (?:is|are) (\d+) unconstrained endpoint} [read $check] -> unconstrained
+set check_text [read $check]
 close $check
+set unconstrained 0
+if {[string match "*unconstrained*" $check_text]
+    && ![regexp {There (?:is|are) (\d+) unconstrained endpoint} $check_text -> unconstrained]} {
+  error "unparsed unconstrained endpoint report in $check_file"
+}
 puts $report "unconstrained $unconstrained"
 
 # CELLS AND AREA

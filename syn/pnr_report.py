@@ -102,6 +102,8 @@ def main():
                           + f" {int(values['unconstrained']):>13}")
         if values["reset untimed"]:
             failures.append(f"{block}: {int(values['reset untimed'])} untimed reset pins")
+        if values["unconstrained"]:
+            failures.append(f"{block}: {int(values['unconstrained'])} unconstrained endpoints")
         if None in resets:
             failures.append(f"{block}: no recovery or removal check")
         elif min(resets) < 0:

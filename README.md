@@ -81,7 +81,7 @@ Other targets, outside CI:
 | --- | --- |
 | `make accept` | The radix-64 runs of `dv/accept.list`. The tile is verilated once as a library that serves all 64 instances |
 | `make synth` | Radix-64 synthesis on ASAP7 in the OpenROAD flow (one tile, and the glue with every tile a black box), timed in OpenSTA at 400 MHz at the slow corner. The router is timed with 64 instances of the tile's timing model. It times recovery and removal of every reset segment between two reset stages and fails on a set or reset pin that no timed path reaches. The tree behind each unit's own stage is reported unbuffered and judged by `make pnr`. Needs `FLOW_HOME` |
-| `make pnr` | Layout of the unit blocks of the radix-16 tile on ASAP7 from one `syn/pnr.mk` and one SDC, at both corners, with a report of cells, area, slack, recovery and removal slack, untimed reset pins, DRC and unrouted nets per block. Needs `FLOW_HOME` |
+| `make pnr` | Layout of the unit blocks of the radix-16 tile on ASAP7 from one `syn/pnr.mk` and one SDC, at both corners, in the dragonfly build and again in Clos for the four blocks that take the build as a parameter (`PNR_BUILDS` and `PNR_BLOCKS` select a part), with a report of cells, area, slack, recovery and removal slack, untimed reset pins, unconstrained endpoints, DRC and unrouted nets per block. It fails on negative slack, an untimed reset pin, an unconstrained endpoint, a DRC violation or an unrouted net. Needs `FLOW_HOME` |
 | `make gls_reset`, `make gls_test` | The radix-4 router synthesized by Yosys onto ASAP7 cells (ABC's default script, hierarchy kept) and simulated at gate level: from X in Icarus, checking that every control output is known after reset, and one test with traffic. Needs `FLOW_HOME` |
 
 `ONLY=<regex>` selects tests by `config/test/seed`, for example

@@ -144,8 +144,18 @@ output load.
 
 ## Known issues
 
-No test in `dv/tests.list` or `dv/accept.list` is marked `xfail`. Each issue
-below gives its reason, and the sign-off notes give the runs behind it.
+One test in `dv/tests.list` is marked `xfail`, `wdog_neighbor` seed 20 of the
+dragonfly build (see below), and none in `dv/accept.list`. Each issue below
+gives its reason, and the sign-off notes give the runs behind it.
+
+- The three companion blocks of the requirements (the link layer with FEC and
+  selective replay, the in-network reduction engine, and the NIC-side
+  congestion control and pacing) are not in this repository yet.
+- A duplicate credit on a VC with credits outstanding cannot be told from a
+  genuine one (design review R4-6). The tx then sends one flit more than the
+  downstream has room for, and the downstream drops it. `bad_neighbor`
+  injects excess credits only on VC 7, which carries no traffic, so its
+  figure does not cover this case.
 
 - The radix-64 runs predate several RTL changes (sign-off notes, Acceptance
   runs at radix 64), among them the reset release stages, the port reset
@@ -236,7 +246,7 @@ below gives its reason, and the sign-off notes give the runs behind it.
   a9651db predate the ingress and tx session changes and did not reach seed
   50 for every test (sign-off notes, Test runs).
 - `wdog_neighbor` fails its own 1% rate check at seed 20 of the dragonfly
-  build (not a listed seed), because its reference sink returns credits at
+  build (listed as `xfail`), because its reference sink returns credits at
   once and the credit loop alone moves the rate by about 1%. No drain is
   seen. The reference is kept until a change to the same sinks with the
   watchdog off is decided.

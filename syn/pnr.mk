@@ -60,6 +60,13 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
 # TIMING REPAIR
+# The output registers its column inputs straight off the pins, across a die spread by its
+# column buffer macros, so each of those bits needs about 280 ps of hold buffers at the
+# fast corner.
+OKR_HOLD_BUFFER_PERCENT_output = 50
+export OKR_HOLD_BUFFER_PERCENT = $(OKR_HOLD_BUFFER_PERCENT_$(OKR_BLOCK))
+export PRE_CTS_TCL = $(OKR_SYN_DIR)/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(OKR_SYN_DIR)/pnr_repair.tcl
 export HOLD_SLACK_MARGIN = 10
 export SETUP_SLACK_MARGIN = 10
 

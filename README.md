@@ -152,7 +152,7 @@ gives its reason, and the sign-off notes give the runs behind it.
   selective replay, the in-network reduction engine, and the NIC-side
   congestion control and pacing) are not in this repository yet.
 - A duplicate credit on a VC with credits outstanding cannot be told from a
-  genuine one (design review R4-6). The tx then sends one flit more than the
+  genuine one (design review R4-6). The tx can then send one flit more than the
   downstream has room for, and the downstream drops it. `bad_neighbor`
   injects excess credits only on VC 7, which carries no traffic, so its
   figure does not cover this case.

@@ -936,6 +936,13 @@ test runs in both builds on seed 1.
        also allowed while the buffer holds 192 slots or more, where a read can
        yield to a write. Each phase must hold released packets in both queues
        for at least 100 cycles, and the second must leave a dry queue.
+   * - ``ready_after_discard``
+     - The ingress half of the rise of ``ready_o`` after port reset. Port
+       reset is set, the tx discard flag rises, the link falls, and port
+       reset is cleared 1 to 12 cycles before the flag falls, in a last round
+       with 28 slots held behind a stalled column. ``ready_o`` must be low in
+       every cycle up to the first one with the flag low, and high from the
+       cycle after it, with the held slots still in the buffer.
 
 Route unit tests
 ----------------

@@ -2468,6 +2468,118 @@ module tb_ibuf #(
     end
   endtask
 
+  // READY AFTER A TX DISCARD
+  // The ingress half of the rule for ready_o after port reset. With port reset clear and no
+  // session, ready_o is low in the first cycle in which tx_discard_busy_i is low again and high
+  // in the cycle after it. The output's half drops tx_discard_busy_o in the cycle after the
+  // column credit of the last tail, so the two halves give the two cycles of the interface
+  // notes. The discard flag falls 1 to 12 cycles after port reset is cleared, and once more in
+  // a round with packets held in the buffer.
+  typedef struct {
+    longint cyc;
+    bit     busy;
+    bit     ready;
+    bit     port_reset;
+  } ready_sample_t;
+
+  bit            ready_watch_on = 1'b0;
+  ready_sample_t ready_samples  [$];
+
+  always @(negedge clk) begin
+    if (rst_n && running && ready_watch_on)
+      ready_samples.push_back(ready_sample_t'{cyc: cyc, busy: tx_busy, ready: ready,
+                                              port_reset: cfg.port_reset});
+  end
+
+  task automatic test_ready_after_discard();
+    int     released;
+    int     held;
+    longint clear_at;
+    longint fall_at;
+    longint rise_at;
+    bit     busy_seen;
+    start_test(default_cfg());
+    released = 0;
+    for (int round = 0; round < 13; round++) begin
+      int lag;
+      lag = (round < 12) ? round + 1 : 2 + below(8);
+
+      // Some traffic in the session, and in the last round packets held behind a column
+      if (round == 12) begin
+        row_block[0] = 1'b1;
+        set_route(20'h00300, 1'b1, 1, 0, 2, CauseNone);
+        for (int i = 0; i < 4; i++) enqueue(spec(legal_vc(2), 20'h00300, 9));
+        released += 4;
+      end
+      for (int i = 0; i < 3; i++) enqueue(spec(legal_vc(i), DestBase + 20'(round * 4 + i), 2 + i));
+      released += 3;
+      wait_quiet(800, "ready_after_discard traffic", (round == 12) ? 2'b01 : 2'b00);
+      held = model.total_used();
+
+      // Port reset with a tx discard begun in it, the link dropped by the link layer, and the
+      // discard flag falling lag cycles after the clear
+      ready_samples.delete();
+      ready_watch_on = 1'b1;
+      cfg_drv.port_reset = 1'b1;
+      wait_cycles(1);
+      tx_busy_drv = 1'b1;
+      wait_cycles(2);
+      link_drv = 1'b0;
+      wait_cycles(4 + below(6));
+      cfg_drv.port_reset = 1'b0;
+      wait_cycles(lag);
+      tx_busy_drv = 1'b0;
+      wait_cycles(8);
+      ready_watch_on = 1'b0;
+
+      // The cycles at the unit's pins
+      clear_at  = -1;
+      fall_at   = -1;
+      rise_at   = -1;
+      busy_seen = 1'b0;
+      foreach (ready_samples[i]) begin
+        ready_sample_t s;
+        s = ready_samples[i];
+        if (s.busy) busy_seen = 1'b1;
+        if (busy_seen && !s.port_reset && clear_at < 0) clear_at = s.cyc;
+        if (busy_seen && !s.busy && fall_at < 0) fall_at = s.cyc;
+        if (fall_at >= 0 && s.cyc > fall_at && s.ready && rise_at < 0) rise_at = s.cyc;
+      end
+      if (clear_at < 0 || fall_at < 0 || fall_at <= clear_at) begin
+        model.error($sformatf("testbench: round %0d, port reset clear in cycle %0d and discard flag fall in cycle %0d",
+                              round, clear_at, fall_at));
+        continue;
+      end
+      foreach (ready_samples[i]) begin
+        ready_sample_t s;
+        s = ready_samples[i];
+        if (s.cyc <= ready_samples[0].cyc + 1) continue;
+        if (s.cyc <= fall_at && s.ready)
+          model.error($sformatf("round %0d: ready_o high in cycle %0d, before the cycle after the tx discard flag fell in cycle %0d",
+                                round, s.cyc, fall_at));
+        if (s.cyc > fall_at && !s.ready)
+          model.error($sformatf("round %0d: ready_o low in cycle %0d, %0d cycles after the tx discard flag fell in cycle %0d",
+                                round, s.cyc, s.cyc - fall_at, fall_at));
+      end
+      if (round == 12 && held == 0) model.error("testbench: no packet held behind the column");
+      if (model.total_used() != held)
+        model.error($sformatf("round %0d: buffer holds %0d slots when ready_o rises, expected %0d",
+                              round, model.total_used(), held));
+      metrics.push_back($sformatf(
+                        "METRIC ready_after_discard round=%0d clear_to_fall=%0d fall_to_rise=%0d held=%0d",
+                        round, fall_at - clear_at, rise_at - fall_at, held));
+
+      // A session follows
+      row_block[0] = 1'b0;
+      link_on();
+    end
+    wait_quiet(2000, "ready_after_discard");
+    expect_only();
+    expect_released(released);
+    final_checks("ready_after_discard");
+  endtask
+
+
   // MAIN
   initial begin
     rst_n = 1'b0;
@@ -2521,6 +2633,7 @@ module tb_ibuf #(
       "random":           test_random(1'b0);
       "open_long":        test_open_long();
       "packet_sched":     test_packet_sched();
+      "ready_after_discard": test_ready_after_discard();
       default:            model.error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -1137,6 +1137,23 @@ the table says otherwise, a test runs in both builds on seed 1.
        dropped 3 cycles later and port reset cleared 10 to 19 cycles after
        that. The tx discard must end within 500 cycles, at least one packet
        must be cut and one discarded whole, and nothing may drain.
+   * - ``reset_discard_tail``
+     - The output half of the rise of ``ready_o`` after port reset, twelve
+       rounds. The sink has paid nothing of its advertisement, so nothing
+       starts, and each row sends two streams of a 9-flit packet and one of
+       random length on eight VCs. Port reset is set, the link falls 2
+       cycles later, and port reset is cleared 3 to 60 cycles after the set.
+       Every column credit of the output is then a discard, and each packet
+       whose flits leave must leave whole. The tx discard flag must be high
+       from the column credit of each such header to that of its tail, and
+       low from the cycle after the column credit of the last tail on. A
+       packet sent after the clear must not be discarded, every other packet
+       must be discarded whole or delivered in the next session, the tx port
+       reset count must equal the discards, and in some round the clear must
+       come before the last tail. The interface notes do not say in which
+       cycle a discarded flit's column credit leaves, so the test takes that
+       cycle as the cycle of the discard. With ``ready_after_discard`` this
+       gives the two cycles of the interface notes.
    * - ``link_down_discard``
      - Slow 9-flit packets are cut at the pins after 2 to 4 flits, and the
        link falls again while the rest is discarded. At least eight packets

@@ -217,6 +217,29 @@ module tb_swout #(
   bit                     link_seen         [NumRows];
   bit                     reset_seen        [NumRows];
 
+  // COLUMN BUFFER CONTENTS
+  // Tags of the flits in each column buffer VC, oldest first, so that a column credit names the
+  // flit that left. While an output is watched, each of its column credits and its discard flag
+  // are logged by cycle.
+  typedef struct {
+    longint cyc;
+    int     id;
+    int     index;
+  } col_exit_t;
+
+  typedef struct {
+    longint cyc;
+    bit     busy;
+    bit     port_reset;
+    bit     link_up;
+  } busy_sample_t;
+
+  int                     col_tag_id        [NumRows] [NumRows] [NumVcs] [$];
+  int                     col_tag_index     [NumRows] [NumRows] [NumVcs] [$];
+  int                     exit_watch = -1;
+  col_exit_t              exit_log          [$];
+  busy_sample_t           busy_log          [$];
+
   // COLUMN BUFFER RESIDENCE
   // Flits of one column buffer VC are timed from the column channel to their column credit.
   // Flits already held at the start are skipped, because the buffer is first in, first out.
@@ -631,8 +654,13 @@ module tb_swout #(
       for (int o = 0; o < MaxRows; o++) begin
         if ($isunknown(col_out[r][o].valid)) model.error("column channel valid unknown");
         if (col_out[r][o].valid) begin
-          if (o >= NumRows) model.error($sformatf("switch %0d: flit on column channel %0d", r, o));
-          else model.on_col_flit(r, o, col_out[r][o]);
+          if (o >= NumRows) begin
+            model.error($sformatf("switch %0d: flit on column channel %0d", r, o));
+          end else begin
+            model.on_col_flit(r, o, col_out[r][o]);
+            col_tag_id[r][o][col_out[r][o].side.out_vc].push_back(tag_id(col_out[r][o].data));
+            col_tag_index[r][o][col_out[r][o].side.out_vc].push_back(tag_index(col_out[r][o].data));
+          end
           last_activity = cyc;
         end
       end
@@ -641,8 +669,21 @@ module tb_swout #(
       for (int r = 0; r < MaxRows; r++) begin
         if ($isunknown(col_credit_out[o][r].valid)) model.error("column credit valid unknown");
         if (col_credit_out[o][r].valid) begin
-          if (r >= NumRows) model.error($sformatf("output %0d: column credit to row %0d", o, r));
-          else model.on_col_credit(r, o, int'(col_credit_out[o][r].vc));
+          if (r >= NumRows) begin
+            model.error($sformatf("output %0d: column credit to row %0d", o, r));
+          end else begin
+            model.on_col_credit(r, o, int'(col_credit_out[o][r].vc));
+            if (col_tag_id[r][o][col_credit_out[o][r].vc].size() != 0) begin
+              if (o == exit_watch)
+                exit_log.push_back(col_exit_t'{
+                    cyc: cyc,
+                    id: col_tag_id[r][o][col_credit_out[o][r].vc][0],
+                    index: col_tag_index[r][o][col_credit_out[o][r].vc][0]
+                });
+              void'(col_tag_id[r][o][col_credit_out[o][r].vc].pop_front());
+              void'(col_tag_index[r][o][col_credit_out[o][r].vc].pop_front());
+            end
+          end
         end
       end
       if ($isunknown(
@@ -691,6 +732,13 @@ module tb_swout #(
       end
       drain_prev[o] = drain[o];
     end
+    if (exit_watch >= 0)
+      busy_log.push_back(busy_sample_t'{
+          cyc: cyc,
+          busy: tx_busy[exit_watch],
+          port_reset: cfg[exit_watch].port_reset,
+          link_up: link_up[exit_watch]
+      });
     if (trace) print_trace();
   endfunction
 
@@ -806,6 +854,13 @@ module tb_swout #(
         drain_fall[o][v] = -1;
       end
     end
+    foreach (col_tag_id[r, o, v]) begin
+      col_tag_id[r][o][v].delete();
+      col_tag_index[r][o][v].delete();
+    end
+    exit_watch = -1;
+    exit_log.delete();
+    busy_log.delete();
     gcfg = '0;
     for (int t = 0; t < NumTrafficClasses; t++) gcfg.clos_weight[t] = 8'd1;
   endfunction
@@ -2334,6 +2389,173 @@ module tb_swout #(
       model.error("the watchdog drained during the port reset sweep");
   endtask
 
+  // DISCARD END AFTER PORT RESET
+  // The output's half of the rule for ready_o after port reset. tx_discard_busy_o is high in every
+  // cycle in which a packet that the tx began to discard in port reset is in the middle, from its
+  // header's column credit to its tail's, and low from the cycle after the column credit of the
+  // last such tail. The ingress half raises ready_o in the cycle after that, which gives the two
+  // cycles of the interface notes. The sink has paid nothing of its advertisement, so no packet
+  // starts and every column credit of the output in port reset is a discard. Two streams per
+  // row share each column buffer, so their tails come late, and port reset is cleared at a
+  // delay that walks across the discards.
+  localparam int unsigned DiscardTailRounds = 12;
+
+  task automatic test_reset_discard_tail();
+    int     out_row;
+    int     cleared_inside;
+    longint counted_before;
+    start_test();
+    out_row = 1 % NumRows;
+    cfg_drv[out_row].wdog_timeout = '0;  // only port reset discards
+    model.allow_missing[out_row] = 1'b1;
+    model.port_reset_cuts[out_row] = 1'b1;
+    sink_stuck[out_row] = 1'b1;
+    links_up();
+    cleared_inside = 0;
+    for (int round = 0; round < int'(DiscardTailRounds); round++) begin
+      int     ids       [$];
+      int     late;
+      int     discarded;
+      longint first_exit[int];
+      longint last_exit [int];
+      int     exits     [int];
+      longint clear_at;
+      longint last_tail;
+      longint quiet_from;
+      longint sent_before;
+      string  where;
+      where = $sformatf("reset_discard_tail round %0d", round);
+
+      // Two streams per row, each a 9-flit packet and one of random length, on eight VCs
+      for (int r = 0; r < NumRows; r++) begin
+        for (int k = 0; k < 2; k++) begin
+          int source;
+          int vc;
+          source = input_at(r, r + k);
+          vc = (2 * r + k + round) % NumVcs;
+          ids.push_back(inject(source, out_row, vc, 9, 0));
+          ids.push_back(inject(source, out_row, vc, 1 + below(9), 0));
+        end
+      end
+      for (int i = 0; i < ids.size(); i += 2) wait_in_column(ids[i], where);
+      wait_cycles(20);
+
+      // Port reset, the link dropped by the link layer, and the clear after a delay
+      exit_log.delete();
+      busy_log.delete();
+      exit_watch = out_row;
+      sent_before = model.tx_flits[out_row];
+      counted_before = model.count_of(out_row, CauseTxPortReset);
+      cfg_drv[out_row].port_reset = 1'b1;
+      wait_cycles(2);
+      link_drv[out_row] = 1'b0;
+      wait_cycles(1 + 5 * round + below(3));
+      cfg_drv[out_row].port_reset = 1'b0;
+      late = -1;
+      if (round % 3 == 2) late = inject(input_at(0, 0), out_row, round % NumVcs, 1 + below(9), 0);
+
+      // The discards end, then a quiet window
+      quiet_from = cyc;
+      while (cyc - quiet_from < 100) begin
+        @(posedge clk);
+        if (tx_busy[out_row] || (exit_log.size() != 0 && exit_log[$].cyc > quiet_from))
+          quiet_from = cyc;
+        if (busy_log.size() > 4000) begin
+          model.error($sformatf("%s: tx discard still busy 4000 cycles after port reset", where));
+          finish_test();
+        end
+      end
+      exit_watch = -1;
+      if (model.tx_flits[out_row] != sent_before)
+        model.error($sformatf("%s: a flit left with the advertisement unpaid", where));
+
+      // Each packet seen leaving a column buffer was discarded whole
+      foreach (exit_log[i]) begin
+        int id;
+        id = exit_log[i].id;
+        if (!exits.exists(id)) begin
+          exits[id] = 0;
+          first_exit[id] = exit_log[i].cyc;
+        end
+        if (exit_log[i].index != exits[id])
+          model.error($sformatf("%s: packet %0d left its column buffer with flit %0d after %0d flits",
+                                where, id, exit_log[i].index, exits[id]));
+        exits[id]++;
+        last_exit[id] = exit_log[i].cyc;
+      end
+      last_tail = -1;
+      discarded = 0;
+      foreach (exits[id]) begin
+        if (id == late)
+          model.error($sformatf("%s: packet %0d, which reached the output after the clear, was discarded",
+                                where, id));
+        if (exits[id] != model.pkts[id].len)
+          model.error($sformatf("%s: discard of packet %0d stopped after %0d of %0d flits",
+                                where, id, exits[id], model.pkts[id].len));
+        if (last_exit[id] > last_tail) last_tail = last_exit[id];
+        discarded++;
+      end
+      if (discarded == 0) model.error($sformatf("%s: nothing was discarded in port reset", where));
+      if (model.count_of(out_row, CauseTxPortReset) - counted_before != discarded)
+        model.error($sformatf("%s: %0d packets discarded, COUNT_CAUSE[17] rose by %0d", where,
+                              discarded, model.count_of(out_row, CauseTxPortReset) - counted_before));
+
+      // The discard flag against the column credits
+      clear_at = -1;
+      foreach (busy_log[i]) begin
+        busy_sample_t s;
+        s = busy_log[i];
+        if (clear_at < 0 && i > 0 && !s.port_reset) clear_at = s.cyc;
+        if (s.cyc > last_tail && s.busy)
+          model.error($sformatf("%s: tx_discard_busy_o high in cycle %0d, %0d cycles after the column credit of the last tail",
+                                where, s.cyc, s.cyc - last_tail));
+        if (s.cyc <= last_tail && !s.busy) begin
+          foreach (exits[id]) begin
+            if (s.cyc >= first_exit[id] && s.cyc <= last_exit[id])
+              model.error($sformatf("%s: tx_discard_busy_o low in cycle %0d, inside the discard of packet %0d (cycles %0d to %0d)",
+                                    where, s.cyc, id, first_exit[id], last_exit[id]));
+          end
+        end
+      end
+      if (clear_at >= 0 && clear_at <= last_tail) cleared_inside++;
+      metrics.push_back($sformatf(
+                        "METRIC reset_discard_tail round=%0d discarded=%0d clear_to_last_tail=%0d",
+                        round, discarded, last_tail - clear_at));
+
+      // The next session delivers every packet that was not discarded
+      sink_stuck[out_row] = 1'b0;
+      link_drv[out_row] = 1'b1;
+      wait_cycles(4);
+      wait_quiet(5000, where);
+      foreach (ids[i]) begin
+        bit gone;
+        gone = exits.exists(ids[i]);
+        if (gone == (model.pkts[ids[i]].tail_cycle >= 0))
+          model.error($sformatf("%s: packet %0d %s", where, ids[i],
+                                gone ? "was both discarded and delivered" : "was neither discarded nor delivered"));
+      end
+      if (late >= 0 && model.pkts[late].tail_cycle < 0)
+        model.error($sformatf("%s: packet %0d sent after the clear was not delivered", where, late));
+
+      // A session with the advertisement unpaid for the next round
+      link_drv[out_row] = 1'b0;
+      wait_cycles(4);
+      sink_stuck[out_row] = 1'b1;
+      link_drv[out_row] = 1'b1;
+      wait_cycles(4);
+    end
+    metrics.push_back($sformatf("METRIC reset_discard_tail rounds=%0d clear_inside_discard=%0d",
+                                DiscardTailRounds, cleared_inside));
+    if (cleared_inside == 0) model.error("port reset was never cleared before the last tail was discarded");
+    sink_stuck[out_row] = 1'b0;
+    link_drv[out_row] = 1'b0;
+    wait_cycles(4);
+    link_drv[out_row] = 1'b1;
+    wait_cycles(4);
+    wait_quiet(3000, "reset_discard_tail");
+    final_checks("reset_discard_tail");
+  endtask
+
   // LINK-DOWN DURING A DISCARD
   // Slow 9-flit packets are cut at the pins, so the head discards the rest of the packet as it
   // trickles in, and the link falls a second time during that discard.
@@ -3137,6 +3359,7 @@ module tb_swout #(
       "drain_burst":       test_drain_burst();
       "link_down_sweep":   test_link_down_sweep();
       "port_reset_sweep":  test_port_reset_sweep();
+      "reset_discard_tail": test_reset_discard_tail();
       "link_down_discard": test_link_down_discard();
       "kept_start":        test_kept_start();
       "link_up_timeout":   test_link_up_timeout();

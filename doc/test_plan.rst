@@ -305,13 +305,14 @@ on seed 1.
    * - ``port_reset_tail``
      - radix 4 only
      - The release of port reset at a discard's tail (design review DR-2),
-       ten rounds. The stopped neighbor of one output holds every credit that
-       9-flit packets can take, and one 9-flit packet per output VC waits at
-       the head of the column buffer of the next row, with its tail behind
+       thirteen rounds. The stopped neighbor of one output holds every credit
+       that 9-flit packets can take, and one 9-flit packet per output VC waits
+       at the head of the column buffer of the next row, with its tail behind
        it. In the dragonfly build the output is a local port and one input of
        that row a global port, so that the packets take six VCs. Port reset
-       is set and cleared a little later in each round (by half the number of
-       VCs per round), while ``TX_CREDIT_STATUS`` is read back to back and
+       is set and cleared a little later in each of the first ten rounds (by
+       half the number of VCs per round), while ``TX_CREDIT_STATUS`` is read
+       back to back and
        ``ready_o`` is watched at the pin in every cycle. Nothing else is bound
        for the output, so in a round where every packet is discarded a busy tx
        means a discard still running to its tail. ``ready_o`` must then be low
@@ -326,7 +327,12 @@ on seed 1.
        packet is discarded whole or sent whole after the release, the
        discards equal the rise of ``COUNT_CAUSE[17]``, which must not rise
        after ``ready_o``, and each stream then carries its next packet. The
-       clear must fall inside a discard in at least one round.
+       clear must fall inside a discard in at least one round. In the last
+       three rounds one stream sends another 9-flit packet after port reset
+       is set, and the clearing write is issued as soon as its header is seen
+       at ``rx_flit_i``, so that the packet is still on its way to the output
+       at the clear. At least one round must keep a packet across the
+       clear and send it whole after the release.
    * - ``port_reset_uturn``, ``port_reset_uturn_pair``,
        ``port_reset_uturn_wdog``
      - radix 4 only

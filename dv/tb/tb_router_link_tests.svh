@@ -174,8 +174,12 @@
     // tx busy exactly until the last tail is gone, and ready_o must be low in the sample cycle
     // of every read that shows it busy. The reads are placed at a new phase in each round, so
     // that across the rounds they sample every cycle of a read period around ready_o's rise.
-    // The port may then come back, and each stream carries its next packet whole.
+    // The port may then come back, and each stream carries its next packet whole. In the last
+    // rounds one stream sends a further packet after port reset is set, and the clear is written
+    // as soon as its header is seen at rx_flit_i, so that the packet is still on its way to the
+    // output at the clear and can be kept for the next session.
     localparam int unsigned TailRounds = 10;
+    localparam int unsigned KeptRounds = 3;
     localparam int unsigned TailReadyBound = 64;  // testbench bound, first idle sample to ready_o
 
     typedef struct {
@@ -289,8 +293,9 @@
       covered.delete();
       for (int i = 0; i < int'(period); i++) covered.push_back(1'b0);
 
-      for (int round = 0; round < int'(TailRounds); round++) begin
+      for (int round = 0; round < int'(TailRounds + KeptRounds); round++) begin
         okr_packet fill[$];
+        okr_packet kept;
         okr_packet next[$];
         busy_poll_t polls[$];
         int unsigned first;
@@ -365,8 +370,28 @@
           watch_credits_until_up(victim);
           watch_ready(victim);
         join_none
-        delay = round * tail_vcs.size() / 2 + rng.below(2);
-        wait_cycles(delay);
+        kept = null;
+        if (round < int'(TailRounds)) begin
+          delay = round * tail_vcs.size() / 2 + rng.below(2);
+          wait_cycles(delay);
+        end else begin
+          int unsigned pick;
+          pick = rng.below(tail_vcs.size());
+          kept = vc_packet(tail_sources[pick], tail_vcs[pick], victim, MaxPktFlits);
+          send(kept);
+          backlog.push_back(kept);
+          waited = 0;
+          @(negedge clk);
+          while (!(rx_flit[kept.in_port].valid && rx_flit[kept.in_port].first &&
+                   rx_flit[kept.in_port].data[63:32] == kept.id) && waited < 500) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (waited >= 500)
+            dv_error($sformatf("testbench: round %0d, header of %s not at rx_flit_i within 500 cycles",
+                               round, kept.describe()));
+          delay = int'(cycle - reset_first);
+        end
         apb_write(port_addr(victim, OffCtrl), {16'h0, cfg.legal_vcs[victim], 8'h00});
         clear_done = cycle;
         tx_agents[victim].policy = CreditImmediate;
@@ -481,8 +506,9 @@
         if (all_discarded) covered[residue] = 1'b1;
         rise_offset = longint'(ready_rise) - longint'(reset_first);
         metrics.push_back($sformatf(
-            "METRIC %s port_reset_tail round=%0d port=%0d delay=%0d discarded=%0d sent_after_clear=%0d busy_reads=%0d clear_to_ready=%0d reset_to_ready=%0d last_busy_sample_to_ready=%0d rise_phase=%0d",
-            cfg.name(), round, victim, delay, discarded, later, busy_polls,
+            "METRIC %s port_reset_tail round=%0d port=%0d delay=%0d discarded=%0d sent_after_clear=%0d kept_header_to_clear=%0d busy_reads=%0d clear_to_ready=%0d reset_to_ready=%0d last_busy_sample_to_ready=%0d rise_phase=%0d",
+            cfg.name(), round, victim, delay, discarded, later,
+            kept == null ? -1 : longint'(clear_done) - 2 - longint'(kept.hdr_cycle), busy_polls,
             longint'(ready_rise) - longint'(clear_done), rise_offset,
             busy_polls != 0 ? longint'(ready_rise) - longint'(last_busy) : 0, residue));
 
@@ -500,9 +526,10 @@
       // reads must have sampled every cycle of a read period around ready_o's rise
       metrics.push_back($sformatf(
           "METRIC %s port_reset_tail rounds=%0d clear_inside_discard=%0d clear_after_discards=%0d packets_kept=%0d busy_reads_with_ready_low=%0d rise_phases=%p latest_busy_sample=%0d earliest_idle_sample=%0d",
-          cfg.name(), TailRounds, mid_rounds, late_rounds, held_rounds, polls_busy_total, covered,
+          cfg.name(), TailRounds + KeptRounds, mid_rounds, late_rounds, held_rounds, polls_busy_total, covered,
           busy_latest, idle_earliest));
       if (mid_rounds == 0) dv_error("port reset was never cleared while a discard ran to its tail");
+      if (held_rounds == 0) dv_error("no round kept a packet across the clear for the next session");
       foreach (covered[i]) begin
         if (!covered[i])
           dv_error($sformatf("testbench: no read sampled %0d cycles after ready_o's rise, modulo %0d, in a round where every packet was discarded",

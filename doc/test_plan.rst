@@ -398,20 +398,29 @@ on seed 1.
        cycles per round plus 100,000.
    * - ``link_loss``
      - radix 4 only
-     - The case of design review DR-1, nine rounds. A port's link loses a
-       flit each way after its credit was taken. Toward the port it is a
+     - The case of design review DR-1, thirteen rounds. A port's link loses
+       a flit each way after its credit was taken. Toward the port it is a
        middle flit, whose upstream then holds the rest, or a tail lost in one
-       of the last four cycles of the session. From the port it is a header,
-       a payload flit or a tail, one tail again in the last four cycles, and
-       each position comes up at least once. The
+       of the last four cycles of the session. In four rounds it is a header,
+       whose upstream holds the rest, sends the rest whole, or is cut 1 to 4
+       cycles after the loss by ``link_up_i`` falling, and once a header that
+       follows a packet of its VC whose tail was lost and which the
+       open-packet timeout (256 cycles, left to run for 320) has cut. From
+       the port it is a header, a payload flit or a tail, one tail again in
+       the last four cycles, and each position comes up at least once. The
        link goes down within the open-packet timeout and comes back, and
        full load follows on every port. In one round ``link_up_i`` falls
        instead 1 to 4 cycles after a middle flit lost toward the port, while
        the upstream still sends the rest and before its tail, and in two
        rounds 1 to 4 cycles after a header or a payload flit lost from the
        port, before that packet's tail has left. The model settles the packet
-       cut at the rx as one link-down count with the flits that arrived, the
-       packet that left whole as counted in ``TX_PKTS`` and ``TX_FLITS`` but
+       cut at the rx as one link-down count with the flits that arrived. The
+       rest of a packet whose header was lost counts once as framing if a
+       flit of it arrives on a closed VC, and not at all after the timeout,
+       where the packet that lost its tail counts as truncation and the rx
+       discards the headerless rest up to its last flit. Every flit that
+       arrives counts in ``RX_FLITS``. The model settles the packet that
+       left whole as counted in ``TX_PKTS`` and ``TX_FLITS`` but
        never delivered, and the packet cut at the pins as one tx link-down
        count with its flits that left in ``TX_FLITS``, while the sink credits
        the rest of a packet that lost a flit as a receiver credits what it

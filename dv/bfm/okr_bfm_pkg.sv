@@ -203,6 +203,7 @@ package okr_bfm_pkg;
     function void take_down(longint unsigned cycle);
       down_cycle = cycle;
       sb.link_downs[port]++;
+      sb.rx_session_end(port);
       ready_low_seen = 1'b0;
       ready_watch = !ready_may_fall;
       for (int v = 0; v < NumVcs; v++) begin

@@ -288,7 +288,7 @@ module tb_router #(
                          port, id));
       return;
     end
-    sb.rx_link_loss(sb.pkts[id]);
+    sb.rx_link_loss(sb.pkts[id], flit.first);
     if (flit.last) begin
       rx_agents[port].tail_missing[flit.vc] = sb.pkts[id];
       rx_agents[port].tail_cycle[flit.vc] = cycle;

@@ -550,7 +550,10 @@
     // FLIT LOST INSIDE THE LINK
     // One port's link loses a flit in each direction after the sender took its credit. Toward
     // the port it is a middle flit, whose upstream then holds the rest of the packet or goes on
-    // sending it until the link-down, or a tail in one of the last cycles of the session. From
+    // sending it until the link-down, or a tail in one of the last cycles of the session. It is
+    // also a header, whose upstream holds the rest, sends the rest whole, or is cut by the
+    // link-down while it sends it, and once a header that follows a packet of its VC that lost
+    // its tail and was cut by the open-packet timeout. From
     // the port it is a header, a payload flit or a tail, the tail also in one of the last
     // cycles of the session, or a header or payload flit whose packet the link-down then cuts
     // at the pins. The link goes down and comes back, and both ends must start the new session
@@ -565,10 +568,15 @@
       LossTailAtDown,  // in one of the last four cycles of the session
       LossMiddleCut,  // toward the port, the link down before the upstream sends the tail
       LossHeaderCut,  // from the port, the link down before the tail leaves
-      LossPayloadCut
+      LossPayloadCut,
+      LossInHeaderHeld,  // toward the port, the upstream holding the flit after it
+      LossInHeaderWhole,  // toward the port, the rest of the packet sent whole
+      LossInHeaderCut,  // toward the port, the link down while the rest is sent
+      LossInHeaderTimeout  // as whole, after a packet of the VC cut by the open-packet timeout
     } loss_e;
 
-    localparam int unsigned LossRounds = 9;
+    localparam int unsigned LossRounds = 13;
+    localparam int unsigned OpenTimeoutWait = 320;  // OPEN_TIMEOUT is 256, plus a margin
 
     localparam int unsigned LineRatePackets = 24;
 
@@ -720,17 +728,24 @@
 
       // Each loss in each direction at least once, at most one of them at the link-down
       in_cases = '{LossMiddle, LossMiddle, LossMiddle, LossTailAtDown, LossTailAtDown, LossMiddle,
-                   LossMiddle, LossMiddle, LossMiddleCut};
+                   LossMiddle, LossMiddle, LossMiddleCut, LossInHeaderHeld, LossInHeaderWhole,
+                   LossInHeaderCut, LossInHeaderTimeout};
       out_cases = '{LossHeader, LossPayload, LossTailAtDown, LossHeader, LossTail, LossPayload,
-                    LossHeaderCut, LossPayloadCut, LossTail};
+                    LossHeaderCut, LossPayloadCut, LossTail, LossHeader, LossPayload, LossTail,
+                    LossTailAtDown};
       if (rng.chance(50)) out_cases[3] = LossPayload;
       out_cases[5] = rng.chance(50) ? LossHeader : (rng.chance(50) ? LossPayload : LossTailAtDown);
       out_cases[8] = rng.chance(50) ? LossTail : (rng.chance(50) ? LossHeader : LossPayload);
+      out_cases[11] = rng.chance(50) ? LossTail : (rng.chance(50) ? LossHeader : LossPayload);
+      for (int r = 9; r < int'(LossRounds); r++) begin
+        if (r != 11 && rng.chance(30)) out_cases[r] = LossTailAtDown;
+      end
       left_whole = 0;
 
       for (int round = 0; round < int'(LossRounds); round++) begin
         okr_packet from_port;
         okr_packet to_port;
+        okr_packet timed_out;
         int unsigned in_index;
         int unsigned out_index;
         int unsigned gap;
@@ -758,6 +773,7 @@
         case (in_cases[round])
           LossMiddle: in_index = rng.range(1, MaxPktFlits - 2);
           LossMiddleCut: in_index = rng.range(1, MaxPktFlits - 3);
+          LossInHeaderHeld, LossInHeaderWhole, LossInHeaderCut, LossInHeaderTimeout: in_index = 0;
           default: in_index = MaxPktFlits - 1;
         endcase
         case (out_cases[round])
@@ -766,22 +782,51 @@
           LossPayloadCut: out_index = rng.range(1, MaxPktFlits - 3);
           default: out_index = MaxPktFlits - 1;
         endcase
-        if (in_cases[round] == LossMiddleCut)
+        if (in_cases[round] inside {LossMiddleCut, LossInHeaderCut})
           gap = rng.below(MaxPktFlits - 2 - in_index < 4 ? MaxPktFlits - 2 - in_index : 4);
         else if (out_cut) gap = rng.below(MaxPktFlits - 1 - out_index < 4 ? MaxPktFlits - 1 - out_index : 4);
         else gap = rng.below(4);
         arrived = 0;
         left = 0;
 
-        // A middle flit toward the port. The upstream holds the flit after it, so the packet is
-        // still open at the link-down.
-        if (in_cases[round] == LossMiddle) begin
+        // A middle flit or a header toward the port. The upstream holds the flit after it, so
+        // the packet is still open at the link-down.
+        if (in_cases[round] inside {LossMiddle, LossInHeaderHeld}) begin
           rx_agents[port].hold_position[from_port.in_vc] = in_index + 1;
           rx_agents[port].hold_cycles[from_port.in_vc] = 1_000_000;
           lose_rx_data[port] = from_port.payload(in_index);
           lose_rx_armed[port] = 1'b1;
           send(from_port);
           wait_loss(port, 1'b0, lose_rx_hits[port], what);
+        end
+
+        // A header toward the port, the rest of its packet sent whole. In the timeout case a
+        // packet of the same VC loses its tail first and is left open past OPEN_TIMEOUT, so the
+        // rx discards the headerless rest up to its last flit.
+        timed_out = null;
+        if (in_cases[round] == LossInHeaderTimeout) begin
+          timed_out = vc_packet(port, from_port.in_vc, other_port(port), MaxPktFlits);
+          lose_rx_data[port] = timed_out.payload(MaxPktFlits - 1);
+          lose_rx_armed[port] = 1'b1;
+          send(timed_out);
+          wait_loss(port, 1'b0, lose_rx_hits[port], what);
+          while (cycle < lose_cycle[port] + OpenTimeoutWait) @(negedge clk);
+          sb.rx_open_timeout(timed_out);
+          rx_agents[port].tail_missing[timed_out.in_vc] = null;
+        end
+        if (in_cases[round] inside {LossInHeaderWhole, LossInHeaderTimeout}) begin
+          lose_rx_data[port] = from_port.payload(0);
+          lose_rx_armed[port] = 1'b1;
+          send(from_port);
+          wait_loss(port, 1'b0, lose_rx_hits[port], what);
+          waited = 0;
+          while (!from_port.sent && waited < 1000) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (!from_port.sent)
+            dv_error($sformatf("testbench: %s, the rest of the packet that lost its header was not sent", what));
+          wait_cycles(4);
         end
 
         // A flit from the port with the link up until its packet has left
@@ -801,7 +846,7 @@
           send(from_port);
           wait_loss(port, 1'b0, lose_rx_hits[port], what);
           cut_link_after(port, gap);
-        end else if (in_cases[round] == LossMiddleCut) begin
+        end else if (in_cases[round] inside {LossMiddleCut, LossInHeaderCut}) begin
           lose_rx_data[port] = from_port.payload(in_index);
           lose_rx_armed[port] = 1'b1;
           send(from_port);
@@ -835,19 +880,49 @@
         rx_agents[port].hold_position[from_port.in_vc] = 0;
         $display("tb_router: cycle %0d link down at port %0d, flit %0d lost toward it (%s) and flit %0d from it (%s)",
                  cycle, port, in_index, in_cases[round].name(), out_index, out_cases[round].name());
-        if (in_cases[round] == LossMiddleCut || out_cut)
+        if (in_cases[round] inside {LossMiddleCut, LossInHeaderCut} || out_cut)
           metrics.push_back($sformatf("METRIC %s link_loss_cut round=%0d port=%0d case=%s flit=%0d gap=%0d flits_after_loss=%0d",
                                       cfg.name(), round, port,
                                       out_cut ? out_cases[round].name() : in_cases[round].name(),
                                       out_cut ? out_index : in_index, gap, out_cut ? left : arrived));
 
         // The model's fate of both packets: the one cut at the rx counts once as link down at
-        // the port with the flits that arrived. The one that left whole counts in TX_PKTS and
-        // is never delivered, and the one cut at the pins counts once as tx link down.
-        if (from_port.pred.fate != FateDrop || from_port.pred.cause != CauseLinkDown ||
-            from_port.nflits != in_index + arrived)
-          dv_error($sformatf("%s: packet that lost flit %0d toward the port not cut with %0d flits: %s",
-                             what, in_index, in_index + arrived, from_port.describe()));
+        // the port with the flits that arrived. The rest of a packet without its header counts
+        // once as framing if a flit of it arrived on a closed VC, and not at all on a VC that
+        // discards after an open-packet timeout, which counts its own packet as truncation. The
+        // one that left whole counts in TX_PKTS and is never delivered, and the one cut at the
+        // pins counts once as tx link down.
+        case (in_cases[round])
+          LossInHeaderHeld, LossInHeaderWhole, LossInHeaderCut, LossInHeaderTimeout: begin
+            int unsigned expect_flits;
+            cause_e expect_cause;
+            case (in_cases[round])
+              LossInHeaderHeld: expect_flits = 0;
+              LossInHeaderCut: expect_flits = arrived;
+              default: expect_flits = MaxPktFlits - 1;
+            endcase
+            expect_cause = (expect_flits == 0 || in_cases[round] == LossInHeaderTimeout) ?
+                CauseNone : CauseFraming;
+            if (from_port.pred.fate != FateDrop || from_port.pred.cause != expect_cause ||
+                from_port.rx_flits() != expect_flits)
+              dv_error($sformatf("%s: packet that lost its header toward the port not settled as %s with %0d flits: %s (%0d flits)",
+                                 what, expect_cause.name(), expect_flits, from_port.describe(),
+                                 from_port.rx_flits()));
+            metrics.push_back($sformatf("METRIC %s link_loss_header round=%0d port=%0d vc=%0d case=%s flits_arrived=%0d cause=%s",
+                                        cfg.name(), round, port, from_port.in_vc, in_cases[round].name(),
+                                        from_port.rx_flits(), from_port.pred.cause.name()));
+            if (timed_out != null && (timed_out.pred.fate != FateDrop ||
+                timed_out.pred.cause != CauseTruncation || timed_out.rx_flits() != MaxPktFlits - 1))
+              dv_error($sformatf("%s: packet cut by the open-packet timeout not settled as truncation with %0d flits: %s",
+                                 what, MaxPktFlits - 1, timed_out.describe()));
+          end
+          default: begin
+            if (from_port.pred.fate != FateDrop || from_port.pred.cause != CauseLinkDown ||
+                from_port.nflits != in_index + arrived)
+              dv_error($sformatf("%s: packet that lost flit %0d toward the port not cut with %0d flits: %s",
+                                 what, in_index, in_index + arrived, from_port.describe()));
+          end
+        endcase
         if (!to_port.tx_lost || !to_port.done || to_port.cut != out_cut)
           dv_error($sformatf("%s: packet that lost flit %0d from the port not settled as lost in the link%s: %s",
                              what, out_index, out_cut ? " and cut at the pins" : "", to_port.describe()));

@@ -25,6 +25,7 @@ package okr_sb_pkg;
     bit stuck_port[MaxPorts];
     int unsigned drained[MaxPorts];
     int unsigned link_lost[MaxPorts];  // left the port whole, then lost a flit in the link
+    bit vc_discard[MaxPorts][NumVcs];  // the rx discards to a last flit after an open-packet timeout
 
     // Latency by packet length, header at rx pins to header at tx pins
     int unsigned lat_count[MaxPktFlits+1];
@@ -70,7 +71,10 @@ package okr_sb_pkg;
         stuck_port[p] = 1'b0;
         drained[p] = 0;
         link_lost[p] = 0;
-        for (int v = 0; v < NumVcs; v++) stream_count[p][v] = 0;
+        for (int v = 0; v < NumVcs; v++) begin
+          stream_count[p][v] = 0;
+          vc_discard[p][v] = 1'b0;
+        end
       end
       for (int l = 0; l <= MaxPktFlits; l++) begin
         lat_count[l] = 0;
@@ -162,6 +166,14 @@ package okr_sb_pkg;
     // link down unless a fault of its own was already found in the flits that arrived.
     function void rx_cut(okr_packet pkt, int unsigned flits_sent);
       bit found;
+      if (pkt.hdr_lost) begin
+        expect_counts.unaccount(pkt, cfg.ports);
+        pkt.nflits = flits_sent - pkt.rx_lost;
+        pkt.rx_seen = -1;
+        pkt.pred = headerless(pkt, pkt.nflits);
+        expect_counts.account(pkt, cfg.ports);
+        return;
+      end
       case (pkt.fault)
         FaultHdrCheck, FaultBadVc, FaultDestRange, FaultFraming, FaultOverrun: found = 1'b1;
         FaultPoison: found = pkt.fault_pos < flits_sent;
@@ -171,6 +183,7 @@ package okr_sb_pkg;
       expect_counts.unaccount(pkt, cfg.ports);
       if (pkt.pred.fate == FateDeliver) pending--;
       pkt.nflits = flits_sent - pkt.rx_lost;
+      pkt.rx_seen = -1;
       if (!found) pkt.pred = pred_drop(CauseLinkDown);
       expect_counts.account(pkt, cfg.ports);
     endfunction
@@ -178,8 +191,55 @@ package okr_sb_pkg;
     // LOSS INSIDE THE LINK
     // A flit lost between the upstream and the rx never reaches the router, which counts one
     // flit fewer when the packet is cut at the link-down.
-    function void rx_link_loss(okr_packet pkt);
+    function void rx_link_loss(okr_packet pkt, bit first);
       pkt.rx_lost++;
+      if (first) rx_header_loss(pkt);
+    endfunction
+
+    // The rest of a packet whose header was lost reaches the rx without a first flit. On a closed
+    // VC it is one framing run, counted once if a flit of it arrives. On a VC that discards
+    // after an open-packet timeout it is dropped uncounted up to its last flit. The packet is
+    // settled at the loss as if the rest arrives whole, and again by rx_cut if the session ends
+    // first.
+    function okr_pred_t headerless(okr_packet pkt, int unsigned arrived);
+      if (arrived == 0 || pkt.hdr_lost_discard) return pred_drop(CauseNone);
+      return pred_drop(CauseFraming);
+    endfunction
+
+    function void rx_header_loss(okr_packet pkt);
+      if (pkt.fault != FaultNone)
+        dv_error($sformatf("testbench: header lost from a packet with a fault of its own, which the model does not predict: %s",
+                           pkt.describe()));
+      expect_counts.unaccount(pkt, cfg.ports);
+      if (pkt.pred.fate == FateDeliver) pending--;
+      pkt.hdr_lost = 1'b1;
+      pkt.hdr_lost_discard = vc_discard[pkt.in_port][pkt.in_vc];
+      pkt.rx_seen = pkt.nflits - 1;
+      pkt.pred = headerless(pkt, pkt.nflits - 1);
+      expect_counts.account(pkt, cfg.ports);
+
+      // Its last flit ends a discard, and a cut before it ends the session, which ends it too
+      if (pkt.nflits > 1) vc_discard[pkt.in_port][pkt.in_vc] = 1'b0;
+    endfunction
+
+    // A packet whose tail was lost in the link stays open until its VC has been idle for
+    // OPEN_TIMEOUT cycles. It then counts as truncation with the flits that arrived, and its VC
+    // discards up to the next last flit or first flit.
+    function void rx_open_timeout(okr_packet pkt);
+      if (pkt.fault != FaultNone)
+        dv_error($sformatf("testbench: open-packet timeout of a packet with a fault of its own, which the model does not predict: %s",
+                           pkt.describe()));
+      expect_counts.unaccount(pkt, cfg.ports);
+      if (pkt.pred.fate == FateDeliver) pending--;
+      pkt.rx_seen = pkt.nflits - pkt.rx_lost;
+      pkt.pred = pred_drop(CauseTruncation);
+      expect_counts.account(pkt, cfg.ports);
+      vc_discard[pkt.in_port][pkt.in_vc] = 1'b1;
+    endfunction
+
+    // The end of a session closes every VC of the port's rx
+    function void rx_session_end(int unsigned port);
+      for (int v = 0; v < NumVcs; v++) vc_discard[port][v] = 1'b0;
     endfunction
 
     // A flit lost between the tx and the sink has left the router, so it counts in TX_FLITS,

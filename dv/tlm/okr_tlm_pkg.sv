@@ -571,6 +571,9 @@ package okr_tlm_pkg;
     bit                    ignore_credits;  // sent whatever the credit state, as a bad neighbor
     int unsigned           uncredited;  // flits that find no slot and are never credited
     int unsigned           rx_lost;  // flits lost inside the link before the rx
+    int                    rx_seen;  // flits that reached the rx, once settled while still sent
+    bit                    hdr_lost;  // its header was lost inside the link before the rx
+    bit                    hdr_lost_discard;  // and the rx was discarding on its VC then
     bit                    tx_lost;  // a flit lost inside the link after the tx sent it
 
     function new(int unsigned id_value);
@@ -586,9 +589,18 @@ package okr_tlm_pkg;
       ignore_credits = 1'b0;
       uncredited = 0;
       rx_lost = 0;
+      rx_seen = -1;
+      hdr_lost = 1'b0;
+      hdr_lost_discard = 1'b0;
       tx_lost = 1'b0;
       tail_cycle = 0;
       out_cycle = 0;
+    endfunction
+
+    // Flits counted in RX_FLITS. nflits drives the link model, so a packet settled while its
+    // upstream still sends it keeps the count apart.
+    function int unsigned rx_flits();
+      return (rx_seen >= 0) ? rx_seen : nflits;
     endfunction
 
     function pkt_hdr_t wire_header();
@@ -707,7 +719,7 @@ package okr_tlm_pkg;
     // Called once a packet has been put on the link in session.
     function void account(okr_packet pkt, int unsigned ports);
       int unsigned targets[$];
-      rx_flits[pkt.in_port] += pkt.nflits;
+      rx_flits[pkt.in_port] += pkt.rx_flits();
       if (pkt.pred.fate == FateDeliver) begin
         rx_pkts[pkt.in_port]++;
         deliver_pkts++;
@@ -731,7 +743,7 @@ package okr_tlm_pkg;
     // Takes back what account() added, before a packet's fate changes at a link-down.
     function void unaccount(okr_packet pkt, int unsigned ports);
       int unsigned targets[$];
-      rx_flits[pkt.in_port] -= pkt.nflits;
+      rx_flits[pkt.in_port] -= pkt.rx_flits();
       if (pkt.pred.fate == FateDeliver) begin
         rx_pkts[pkt.in_port]--;
         deliver_pkts--;

@@ -135,7 +135,10 @@ cycle in which the registered ``link_up_i`` is low and cleared when a session
 starts, and a session starts only while it is set. A link layer that is late
 to drop the link after a port reset therefore cannot reopen the old session.
 After a port reset, ``ready_o`` waits only for the tx discards begun in port
-reset, as after a link-down. It does not wait for the input buffer or the
+reset, as after a link-down. The output's discard flag is high from the
+discard of such a packet's header and falls in the cycle after the discard of
+the last tail, which is also the cycle in which that tail's column credit
+leaves, and ``ready_o`` rises in the next cycle. It does not wait for the input buffer or the
 checker's packet order, because a packet held there may be bound for this
 port's own output, or for another port in port reset, and then leaves only in
 a session that such a wait would hold off. The session that starts instead

@@ -1159,9 +1159,10 @@ the table says otherwise, a test runs in both builds on seed 1.
        random length on eight VCs. Port reset is set, the link falls 2
        cycles later, and port reset is cleared 3 to 60 cycles after the set.
        Every column credit of the output is then a discard, and each packet
-       whose flits leave must leave whole. The tx discard flag must be high
-       from the column credit of each such header to that of its tail, and
-       low from the cycle after the column credit of the last tail on. A
+       whose flits leave must leave whole. A flit's column credit leaves the
+       cycle after its discard, so the tx discard flag must be high from the
+       cycle before the column credit of each such header to the cycle before
+       that of its tail, and low from the column credit of the last tail on. A
        packet sent after the clear must not be discarded, every other packet
        must be discarded whole or delivered in the next session, the tx port
        reset count must equal the discards, and in some round the clear must

@@ -2506,14 +2506,15 @@ module tb_swout #(
         busy_sample_t s;
         s = busy_log[i];
         if (clear_at < 0 && i > 0 && !s.port_reset) clear_at = s.cyc;
-        if (s.cyc > last_tail && s.busy)
-          model.error($sformatf("%s: tx_discard_busy_o high in cycle %0d, %0d cycles after the column credit of the last tail",
-                                where, s.cyc, s.cyc - last_tail));
-        if (s.cyc <= last_tail && !s.busy) begin
+        // A flit's column credit leaves the cycle after its discard
+        if (s.cyc >= last_tail && s.busy)
+          model.error($sformatf("%s: tx_discard_busy_o high in cycle %0d, %0d cycles after the discard of the last tail",
+                                where, s.cyc, s.cyc - last_tail + 1));
+        if (s.cyc < last_tail && !s.busy) begin
           foreach (exits[id]) begin
-            if (s.cyc >= first_exit[id] && s.cyc <= last_exit[id])
+            if (s.cyc >= first_exit[id] - 1 && s.cyc < last_exit[id])
               model.error($sformatf("%s: tx_discard_busy_o low in cycle %0d, inside the discard of packet %0d (cycles %0d to %0d)",
-                                    where, s.cyc, id, first_exit[id], last_exit[id]));
+                                    where, s.cyc, id, first_exit[id] - 1, last_exit[id] - 1));
           end
         end
       end

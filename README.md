@@ -175,9 +175,6 @@ gives its reason, and the sign-off notes give the runs behind it.
 - The reset wrapper gates its output with `rst_ni` in simulation only, so
   that a stage with a random start value is low before the first clock
   edge. The netlist has no such gate.
-- After a port reset `ready_o` rises two cycles after the last tail of a
-  tx discard begun in port reset. No test checks those two cycles exactly,
-  because that tail cannot be seen at the pins. `port_reset_tail` bounds it.
 - In gate-level simulation, arrays of 4,096 bits or fewer are flops in the
   netlist and hold their last read word, so only the RAMs that map to
   macros give undefined reads there.
@@ -209,11 +206,11 @@ gives its reason, and the sign-off notes give the runs behind it.
 - The lowest safe `WDOG_TIMEOUT` against this router as a neighbor (150
   cycles) rests on an upstream that sends each flit of a VC within 8 cycles
   of the one before, and is not a proven bound (sign-off notes, Test runs).
-- In seeds 1 to 6 of `port_reset_tail` every clear of port reset fell
-  inside a discard, so no round kept a packet for the next session.
-- `link_loss` never loses a header on its way into the router before a cut,
-  because the model cannot predict the framing count of the rest of such a
-  packet.
+- The interface notes do not say whether a VC that discards to the last
+  flit of a bad packet stays in that state across the end of a session, nor
+  which cause counts poison on a flit that arrives without its header. The
+  model clears the state at the end of a session and does not predict the
+  second case, and no test sends either.
 - In the dragonfly build a packet whose input VC's class bit differs from
   its header's `mclass` leaves on a VC of its `mclass`, and the mismatch is
   neither discarded nor counted, so a bad neighbor can move packets between

@@ -436,13 +436,13 @@ Every block gained its own reset stage (see Reset release), so every earlier
 layout predates the present RTL. We laid out the congestion, port CSR and
 global CSR blocks again on commit e093db4 with ``make pnr`` at 2 threads, and
 the global CSR block of the Clos build beside it. Their RTL and the SDC are
-the same at 911ec82. The runs took 16 minutes (port CSR), 4 minutes
+those of the present tree. The runs took 16 minutes (port CSR), 4 minutes
 (congestion) and 14 minutes (global CSR, each build), beside test runs on 8
-cores. Every reset pin is timed, and the reset recovery and removal slacks are
-in the README. The figures of the route block (commit ca1edcb) and the switch
-allocator (commit 759ea91) below come from before the reset stages. The
-ingress, output, input buffer and row buffer blocks have no layout figure yet,
-nor have the Clos ingress, route and output blocks.
+cores. The switch allocator followed on commit 82de84b (see below). Every
+reset pin is timed, and the reset recovery and removal slacks are in the
+README. The route block's figure below comes from before the reset stages.
+The ingress, output, input buffer and row buffer blocks have no layout figure
+yet, nor have the Clos ingress, route and output blocks.
 
 The partition comes from one synthesis of the radix-16 tile with its units
 kept, run by hand with the flow's synthesis step outside a make target:
@@ -489,46 +489,18 @@ comment.
 Switch allocator and row buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The allocator (``okr_sw_alloc``, 9,523 cells) stopped at CTS with setup
--1,474 ps while the SDC gave its head and grant ports half a cycle each. The
-heads come straight from the row buffer's head registers and a grant passes
-about 10 levels of the row buffer, so the SDC now gives the allocator 1,600 ps
-of the cycle between them. We ran the flow's synthesis and floorplan steps for
-``OKR_BLOCK=sw_alloc`` by hand (``syn/pnr.mk``, outside a make target). The
-floorplan's STA at the slow corner gives a worst setup slack of +23 ps,
-against -1,479 ps with the even split. The row buffer's floorplan, timed with
-the same budgets, gives +185 ps. A ``make pnr`` run of the allocator with them
-reached detailed routing and was stopped there, with 469 routing violations
-left in its third pass, so neither block has a layout figure.
+The SDC gives the allocator 1,600 ps of the cycle between the row buffers'
+head registers and the grant registers, because the path from a head to a
+grant is about 35 levels. ``syn/pnr.mk`` gives it 20% utilization and keeps
+its 1,170 pins four tracks apart, because at 40% its pins took half of the
+pin slots and its detailed routing did not converge.
 
-We ran the flow to global routing for the allocator by hand at 40%
-utilization. It had no overflow and used 16.5% of the routing resources (M2
-36%, M3 31%), so the block is not congested as a whole. Its 1,170 ports (498
-of them connected) took half of the pin slots, on every second track along
-whole edges, with runs of up to 21 connected pins within 2 um. ``syn/pnr.mk``
-now gives the allocator 20% utilization and a pin distance of four tracks. The
-same hand run with these settings gave 1,170 pins on 1,648 slots, at most 11
-within 2 um, no overflow, and setup +5 ps after repair at global routing (+9
-ps at 40%).
-
-A ``make pnr`` run of the allocator with these settings stopped in the first
-pass of its detailed routing, at 90% with 1,809 violations, when the job that
-ran it ended. A later run with the lock handover of R5-3 (commit 5622516,
-10,478 cells) met setup by 7 ps at the slow corner after global routing, and
-was stopped at 40% of the first pass of its detailed routing, with 2,559
-violations, to leave the memory to the route block.
-
-The allocator's layout figure comes from a run of commit 759ea91, whose
-switch RTL, SDC and ``syn/pnr.mk`` are unchanged since. We ran the flow's own
-make with the target ``finish`` from a clean clone at 2 threads, as ``make
-pnr`` runs each block, and read the figures with ``syn/pnr_report.py``. It
-met setup by 10 ps after CTS and by 7 ps after global routing at the slow
-corner. Its detailed routing left 3,293, 489, 331, 1 and 0 violations after
-its five passes, and the routed block meets setup by 34 ps at the slow
-corner, on a path of about 33 cells from ``head_side_i`` to ``grant_o``. The
-whole run took 2 hours 34 minutes, of which detailed routing took 2 hours 3
-minutes and at most 5.2 GB, beside the ingress layout and test builds at a
-load of 11 to 15 on 8 cores.
+The allocator's figure comes from ``make pnr`` on commit 82de84b, whose switch
+RTL, SDC and ``syn/pnr.mk`` entries are those of the present tree, at 2
+threads beside the route block's layout and test runs. It met setup by 8 ps at
+the slow corner after global routing. Detailed routing took 20 minutes and at
+most 5.1 GB and ended with no violation, and the whole run took 29 minutes.
+The row buffer has no layout yet.
 
 Ingress
 ~~~~~~~

@@ -135,7 +135,7 @@ what they left out is in the sign-off notes.
 | Layout, radix-16 global CSR block, dragonfly, 7,710 cells | as above | setup +508 / +950 ps, hold +28 / +28 ps, recovery +1,284 / +1,272 ps, removal +41 / +45 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
 | Layout, radix-16 global CSR block, Clos, 7,684 cells | as above | setup +550 / +947 ps, hold +30 / +29 ps, recovery +1,279 / +1,271 ps, removal +46 / +44 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
 | Layout, radix-16 route block, dragonfly, 33,524 cells and 8 RAM macros | routed, no DRC, no negative setup or hold slack at either corner | setup +56 / +674 ps, hold +52 / +20 ps, 0 DRC, 0 unrouted | `make pnr` (detailed routing resumed by hand, see the sign-off notes, Layout) | ca1edcb (before the reset stages) |
-| Layout, radix-16 switch allocator, dragonfly, 11,872 cells | routed, no DRC, no negative setup or hold slack at either corner | setup +34 / +869 ps, hold +33 / +39 ps, 0 DRC, 0 unrouted | `make pnr` (the flow's `finish` from a clean clone, read by `syn/pnr_report.py`, see the sign-off notes, Layout) | 759ea91 (before the reset stages) |
+| Layout, radix-16 switch allocator, dragonfly, 11,849 cells | routed, no DRC, no negative setup, hold, recovery or removal slack at either corner, no untimed reset pin | setup +34 / +867 ps, hold +30 / +38 ps (slow / fast), recovery +1,276 / +1,272 ps, removal +51 / +42 ps, 0 DRC, 0 unrouted | `make pnr` | 82de84b |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset in the dragonfly and Clos builds (561,622 and 561,551 cells, with 128 RAM macros each) | `make gls_reset` | 7b62a35 |
 | Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist, with 1,600 packets (7,817 flits) delivered in 6,529 cycles and 0 errors, and `clos2x2` `random` seed 1 on the Clos netlist, with 1,600 packets (7,980 flits) in 7,732 cycles and 0 errors. Both match the RTL run of the same test | `make gls_test` | 7b62a35 |
 
@@ -247,9 +247,9 @@ gives its reason, and the sign-off notes give the runs behind it.
   once and the credit loop alone moves the rate by about 1%. No drain is
   seen. The reference is kept until a change to the same sinks with the
   watchdog off is decided.
-- `make pnr` has laid out only the congestion, port CSR and global CSR
-  blocks on the present RTL. The route block and the switch allocator were
-  laid out before every block gained its own reset stage, and need a new run.
+- `make pnr` has laid out only the congestion, port CSR, global CSR and
+  switch allocator blocks on the present RTL. The route block was laid out
+  before every block gained its own reset stage, and needs a new run.
   The ingress, output, input buffer and row buffer blocks, and the Clos
   ingress, route and output blocks, have never been laid out (sign-off
   notes, Layout).

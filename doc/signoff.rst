@@ -483,8 +483,8 @@ routing. Its detailed routing was then resumed from the saved global route
 with the flow's own make at 3 threads, and its figures were read by
 ``syn/pnr_report.py`` as ``make pnr`` reads them. The detailed routing took
 about 2 hours 50 minutes and 11.5 GB, on a machine where other work was kept
-small, and ended with no violation. The SDC has changed since only in a
-comment.
+small, and ended with no violation. The block has since gained its reset
+stage and the SDC its reset timing, so this figure is of an older tree.
 
 Switch allocator and row buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -94,51 +94,47 @@ be missed.
 Acceptance runs at radix 64
 ---------------------------
 
-The radix-64 figures come from one ``make accept`` with two jobs on commit
-966075e, started on a clean clone, in which all 26 runs that
-``dv/accept.list`` then held passed. The six ``converge_share`` runs were
-added to the list later and ran on a later commit. The machine ran other work
-at a load of 15 to 19 on 8 cores.
+The radix-64 figures come from one ``make accept`` with two jobs on a clean
+clone of commit 57f2592, in which all 32 runs of ``dv/accept.list`` passed.
+The commits after 57f2592 change the testbench, the model, the scripts, the
+layout setup and the documents, but not the RTL. Meanwhile the machine ran two
+layouts and the test runs of other changes at a load of 10 to 16 on 8 cores,
+so each run took 1.0 to 3.8 times its CPU time in wall time.
 
 .. list-table::
    :header-rows: 1
 
    * - Measure
-     - ``make accept``, commit 966075e
+     - ``make accept``, commit 57f2592
    * - Whole target
-     - 2 hours 54 minutes, 10,456 CPU seconds
-   * - Builds, shared compiler cache holding nearly every object
-     - 86 s dragonfly, 91 s Clos (53 and 54 CPU seconds)
-   * - Dragonfly build with the cache off, one job, same RTL (commit 9981e1c)
-     - 30 minutes, 726 CPU seconds
-   * - Largest build process (compile of the testbench top, cache off)
-     - 1.16 GB resident
+     - 1 hour 41 minutes, 7,514 CPU seconds (7,454 user, 60 system)
+   * - Builds of the tile library and the testbench top, through the
+       compiler cache
+     - 322 s dragonfly, 324 s Clos, 307 CPU seconds each, of which 18 and 20
+       in Verilator
+   * - Largest process, from the ``time`` output
+     - 1.14 GB resident
    * - Simulation of one run
-     - 18,795 to 63,801 cycles, 171 to 755 CPU seconds, 4 to 29 minutes, 18
-       to 22 MB allocated
+     - 18,795 to 63,496 cycles, 91 to 370 CPU seconds, 2 to 13 minutes, 19
+       to 24 MB allocated
+   * - Simulation of all 32 runs
+     - 6,900 CPU seconds
    * - Simulation speed, one core per run
-     - 80 to 120 cycles per CPU second
+     - 160 to 224 cycles per CPU second
 
-The testbench of commit 966075e takes down the link of one port at a time, so
-its link-down class reached about 1 packet in 780 (166 of about 128,000 in
-the dragonfly run, which passed), not 1 in 500. The bad-neighbor figures
-therefore come from ``bad_neighbor`` run with the same command line on commit
-9981e1c, which changes only the testbench, so that every fault class is
-injected at its drawn rate.
+The hit rate of the compiler cache was not recorded, so the build times do
+not say what a build with an empty cache costs.
 
-The radix-64 runs predate the change of the output watchdog that runs its
-timer in a session only for flits in flight and for starts that do not fit.
-The exception is ``stuck_output``, which ``make accept`` ran again on commit
-ffbe790 with the change in both builds, with the same figures. Every radix-64
-run and the ``make synth`` figures also predate these
-changes:
-
-* the registered tx valid,
-* the split of the route tables into their own module,
-* the open-age mark of the input buffer,
-* the ingress release path that starts at flops.
-
-They will be measured again on the release tree.
+``single_9``, ``random`` and ``faults`` passed and give no figure of their
+own. ``bad_neighbor`` checks every port's tx link down counter against the
+model's count of packets cut at the tx pins, but prints no total. What it
+prints is the flits shown at the pins in the first cycle of each link-down:
+10 first, 49 middle, 17 last and 8 single-flit flits in the dragonfly build,
+and 9, 34, 5 and 1 in Clos. A middle or last flit there leaves its packet to
+be cut, and a first or single flit keeps its packet for the next session.
+The testbench saw 17 and 10 kept packets start again whole. The dragonfly
+count is one below its 18 first and single flits, which the run does not
+explain.
 
 Formal
 ------

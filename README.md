@@ -205,6 +205,12 @@ gives its reason, and the sign-off notes give the runs behind it.
   which cause counts poison on a flit that arrives without its header. The
   model clears the state at the end of a session and does not predict the
   second case, and no test sends either.
+- `bad_neighbor` does not report how many good packets were cut at the tx
+  pins by its injected link-downs, which the interface notes require to be
+  dropped. At least 66 (dragonfly) and 39 (Clos) were, by the flits shown at
+  the pins as a link fell. In the dragonfly run 18 first or single flits were
+  shown at link-downs but 17 kept packets started again, a difference the
+  run does not explain. The test passed, so no such packet was lost.
 - In the dragonfly build a packet whose input VC's class bit differs from
   its header's `mclass` leaves on a VC of its `mclass`, and the mismatch is
   neither discarded nor counted, so a bad neighbor can move packets between

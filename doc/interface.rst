@@ -430,6 +430,16 @@ A write of one to its bit of ``DRAIN_CLEAR``, or a write that sets port reset,
 ends it in the cycle before the write's ``pready_o``, and no VC drains while
 port reset is set. A packet discard that is under way finishes at its tail.
 
+A ``DRAIN_CLEAR`` write that ends a VC's drain also restarts the VC's timer in
+that cycle. A VC whose downstream still does not pay therefore enters drain
+again exactly ``WDOG_TIMEOUT`` cycles after the cycle in which the write ended
+its drain, if its timer runs without a break from then. If the VC's timer
+expires so that the VC would enter drain in the very cycle in which the write
+ends drain, the write wins, as if the VC had entered drain and been cleared at
+once. The VC stays out of drain, nothing is discarded or counted, and its timer
+restarts in the same way. A write for a VC that is
+neither in drain nor entering it has no effect, and its timer runs on.
+
 A kept packet whose VC the downstream does not pay therefore holds the port
 until its VC drains. With ``WDOG_TIMEOUT`` at 0 it holds the port until the
 downstream has paid credits for its whole length. By the pay order above, that
@@ -965,3 +975,5 @@ Requests that meet
   the new legal VC mask, because the mask is applied after the rx register.
 * Link-down in the cycle a flit arrives. The flit is outside the session and
   is ignored.
+* ``DRAIN_CLEAR`` write and the expiry of the same VC's watchdog timer. The
+  write wins (Stuck-output watchdog).

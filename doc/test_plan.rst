@@ -1162,6 +1162,14 @@ the table says otherwise, a test runs in both builds on seed 1.
        neighbor then stalls while eight VCs send 1- to 9-flit packets, and
        its buffer must fill to within 72 credits with no overrun, before it
        resumes and every packet is delivered with no drain.
+   * - ``drain_clear_timer``
+     - ``WDOG_TIMEOUT`` at 200. One VC streams into an output whose neighbor
+       then stops paying. A ``DRAIN_CLEAR`` pulse halfway to the timeout
+       leaves the entry at exactly the timeout plus 2 cycles after the last
+       return. A pulse in drain must end it in the next cycle, and the VC must
+       stay out of drain for exactly the timeout. A pulse in the cycle the VC
+       would enter drain must keep it out for the cycle after and the timeout
+       beyond it. In these two the flag is checked in every cycle.
    * - ``random``, ``random_stalls``, ``random_sessions``
      - Seeds 1 and 2 (``random``, ``random_stalls``). One to three random
        flows per input with random lengths and gaps, random credit sizes per

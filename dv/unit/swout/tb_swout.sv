@@ -2972,6 +2972,132 @@ module tb_swout #(
     final_checks("link share");
   endtask
 
+  // DRAIN_CLEAR AND THE TIMER
+  // One VC streams into an output whose neighbor then stops paying. A clear before the
+  // timeout changes nothing. A clear in drain ends it and restarts the timer, so the VC drains
+  // again the timeout after. A clear in the cycle the VC would enter drain keeps it out and
+  // restarts the timer the same way.
+  int probe_row = -1;
+  int probe_vc = 0;
+  int probe_left = -1;  // flits of probe_vc not credited after its latest return
+
+  always @(negedge clk) begin
+    if (probe_row >= 0 && model != null && model.sink[probe_row].last_return[probe_vc] == cyc)
+      probe_left = model.sink[probe_row].outstanding[probe_vc];
+  end
+
+  // Drives a DRAIN_CLEAR pulse of one VC in cycle when, as the monitor numbers cycles.
+  task automatic clear_drain_in(int out_row, int vc, longint when);
+    @(negedge clk);
+    if (cyc > when - 1) begin
+      model.error($sformatf("DRAIN_CLEAR for cycle %0d asked in cycle %0d", when, cyc));
+      finish_test();
+    end
+    while (cyc < when - 1) @(negedge clk);
+    cfg_drv[out_row].drain_clear[vc] = 1'b1;
+  endtask
+
+  // Checks one VC's drain flag in every cycle from first to rise_at, where it must rise, and
+  // drives a DRAIN_CLEAR pulse in cycle clear_at if that is not negative.
+  task automatic expect_drain_rise(int out_row, int vc, longint first, longint rise_at,
+                                   longint clear_at, string where);
+    forever begin
+      @(negedge clk);
+      if (cyc == clear_at - 1) cfg_drv[out_row].drain_clear[vc] = 1'b1;
+      if (cyc >= first && drain[out_row][vc] != (cyc >= rise_at)) begin
+        model.error($sformatf(
+                    "%s: VC %0d drain %0d in cycle %0d, rise expected in cycle %0d",
+                    where,
+                    vc,
+                    drain[out_row][vc],
+                    cyc,
+                    rise_at
+                    ));
+        finish_test();
+      end
+      if (cyc >= rise_at) break;
+    end
+  endtask
+
+  task automatic test_drain_clear_timer();
+    int     out_row;
+    int     a;
+    int     vc;
+    int     timeout;
+    longint stop_at;
+    longint first_clear;
+    longint last_return;
+    longint cleared;
+    longint meet;
+    longint first_rise;
+    out_row = 1 % NumRows;
+    vc = 3;
+    timeout = 200;
+    start_drain_test(out_row, timeout);
+    links_up();
+    a = input_at(2, 1);
+    add_flow(a, out_row, vc);
+    set_source(a, 9'b111111111, -1, 3);
+    probe_row = out_row;
+    probe_vc  = vc;
+    wait_cycles(300);
+    if (drain[out_row] != 0) model.error("drain while credits flow");
+
+    // The neighbor stops. A clear halfway to the timeout leaves the entry time alone.
+    sink_stuck[out_row] = 1'b1;
+    stop_at = cyc;
+    first_clear = stop_at + timeout / 2;
+    clear_drain_in(out_row, vc, first_clear);
+    wait_drain(out_row, NumVcs'(1) << vc, 2 * timeout, "drain_clear_timer");
+    last_return = model.sink[out_row].last_return[vc];
+    if (probe_left <= 0)
+      model.error($sformatf(
+                  "setup: %0d flits in flight after the last return in cycle %0d (stop %0d)",
+                  probe_left,
+                  last_return,
+                  stop_at
+                  ));
+    if (first_clear <= last_return || first_clear >= last_return + timeout + 1)
+      model.error(
+          $sformatf(
+          "setup: first clear in cycle %0d, last return in cycle %0d", first_clear, last_return));
+    first_rise = drain_rise[out_row][vc];
+    if (first_rise != last_return + timeout + 2 || drain_fall[out_row][vc] >= 0)
+      model.error($sformatf(
+                  "VC %0d entered drain %0d cycles after its last return, cleared on the way, expected %0d",
+                  vc,
+                  drain_rise[out_row][vc] - last_return,
+                  timeout + 2
+                  ));
+
+    // A clear in drain ends it in the next cycle and restarts the timer
+    wait_cycles(40);
+    cleared = cyc + 3;
+    clear_drain_in(out_row, vc, cleared);
+    expect_drain_rise(out_row, vc, cleared + 1, cleared + 1 + timeout, -1, "clear in drain");
+
+    // The clear meets the expiry: end the drain, then clear again in the cycle the VC would
+    // enter drain
+    wait_cycles(30);
+    cleared = cyc + 3;
+    meet = cleared + timeout;
+    clear_drain_in(out_row, vc, cleared);
+    expect_drain_rise(out_row, vc, cleared + 1, meet + 1 + timeout, meet, "clear at the expiry");
+    metrics.push_back($sformatf(
+                      "METRIC drain_clear_timer timeout=%0d first_drain_after_last_return=%0d",
+                      timeout,
+                      first_rise - last_return
+                      ));
+    probe_row = -1;
+
+    // The neighbor pays again
+    sink_stuck[out_row] = 1'b0;
+    stop_sources();
+    wait_quiet(20000, "drain_clear_timer");
+    final_checks("drain_clear_timer");
+    if (model.missing[out_row] == 0) model.error("the drains discarded nothing");
+  endtask
+
   // RANDOM TRAFFIC
   // Plain traffic has neighbor stalls well under the watchdog, so nothing may be lost. With
   // stalls, neighbors also stall past the watchdog and software clears drains. With sessions,
@@ -3143,6 +3269,7 @@ module tb_swout #(
       "link_wait":         test_link_wait();
       "shown_at_down":     test_shown_at_down();
       "large_credits":     test_large_credits();
+      "drain_clear_timer": test_drain_clear_timer();
       "random":            test_random(RandomPlain);
       "random_stalls":     test_random(RandomStalls);
       "random_sessions":   test_random(RandomSessions);

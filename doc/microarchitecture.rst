@@ -508,51 +508,126 @@ which the interface notes state as a limit.
 Grant bounds
 ------------
 
-Every arbiter of the switch and the output grants a request that keeps asking
-within a fixed bound. The bounds below are in cycles unless they count grants,
-and each is checked by a concurrent assertion in simulation. In the subswitch a
-request that has lost 16 * ``NumCols`` cycles in a row turns urgent and beats
-every request that is not urgent, so age can delay a request but never
-starve it.
+Every arbiter of the router is built to grant a request that keeps asking
+within a fixed bound. The link arbiter misses its bound while discards wait in
+a column buffer, as described below the table. The table lists every arbiter,
+from the input to the output, with its bound, the condition under which the
+bound holds and the check that holds it. A bound is in cycles where the arbiter grants in every cycle it may, and
+otherwise counts grants, tails or waiters. Each ``okr_rr_arb`` carries
+``pass_bound_a``, which counts the grants that advance its pointer while a
+request is held and fails at ``N``. It restarts its count in any cycle the
+request drops, so it checks a bound only over cycles in which the request is
+held. In the subswitch a request that has lost 16 * ``NumCols`` cycles in a
+row turns urgent and beats every request that is not urgent, so age can delay
+a request but never starve it.
 
 .. list-table::
    :header-rows: 1
+   :widths: 22 30 24 24
 
    * - Arbiter
      - A request that keeps asking is granted within
-     - Assertion
+     - Condition
+     - Check
+   * - Ingress release (``okr_rx_order`` ``u_rel_arb``), per input VC whose
+       oldest closed packet is routed and good
+     - ``NumVcs`` cycles
+     - Cycles in which a forced discard holds the granted VC's release are
+       not counted. Such a cycle needs a first flit at the rx on that VC. The
+       request drops for a cycle in which the VC's own open discard wins the
+       discard arbiter
+     - ``pass_bound_a``. It counts exactly the cycles of the bound
+   * - Ingress discard (``okr_rx_order`` ``u_disc_arb``), per input VC with a
+       failed routed packet or an open discard pending
+     - ``NumVcs`` cycles
+     - Cycles taken by a forced discard are not counted. An upstream that
+       sends a first flit that cuts an open packet in every cycle holds the
+       arbiter for as long as it does so
+     - ``pass_bound_a``. It counts exactly the cycles of the bound
+   * - Input buffer scheduler (``okr_inbuf_sched``), per queue with a packet
+       at its head and a row credit
+     - ``NumVcs`` * ``NumCols`` - 1 picks of other queues, which is 9 *
+       ``NumVcs`` * ``NumCols`` cycles: 144 at radix 4, 288 at radix 16 and
+       576 at radix 64
+     - A pick reads at most one packet, up to 9 flits. Cycles in which the
+       read yields its bank to a write are not counted. A read yields only
+       when no other bank has a free slot for the write
+     - ``pass_bound_a`` checks the picks. No check holds the figure in
+       cycles
+   * - Discard walker (``okr_inbuf_walker``), per input VC with a garbage list
+     - ``NumVcs`` cycles
+     - None. The walker frees one slot in every cycle
+     - ``pass_bound_a``, and ``make formal`` (``rr_arb:start_bound`` proves
+       this arbiter at 8 requests with the pointer advanced on every grant)
+   * - Rx credit return (``okr_rx_credit``), per VC with credits pending
+     - ``NumVcs`` cycles
+     - In a session. One (VC, count) pair leaves in every cycle of a session,
+       and pending credits are dropped when it ends
+     - ``pass_bound_a``. It counts exactly the cycles of the bound
+   * - Error record merge of a tile (``okr_port_csr`` ``u_err_arb``), per unit
+       with a record
+     - The cycle of the record. A record that loses the merge or finds the
+       slot full is counted in ``LOG_LOST``. A unit that offers a record in
+       every cycle wins within 4 cycles in which the slot is free
+     - None
+     - ``pass_bound_a``, and the balance of records and ``LOG_LOST`` in
+       ``log_lost``
+   * - Error log (``okr_err_log``), per port with a record in its tile slot
+     - ``NumPorts`` cycles: 4 at radix 4, 16 at radix 16 and 64 at radix 64
+     - None. The log takes one record in every cycle with a request
+     - ``pass_bound_a``. It counts exactly the cycles of the bound
    * - Subswitch allocator, per row-buffer VC that stays eligible
      - (16 + 2 * ``NumVcs`` - 1) * ``NumCols`` cycles: 62 at radix 4, 124 at
        radix 16 and 248 at radix 64
+     - The VC stays eligible, with a head, a column credit and its lock
      - ``okr_sw_alloc`` ``grant_bound_a``, and ``make formal`` at radix 4
    * - Column VC lock, per header of saturated age that waits on a lock held
        by another row buffer
      - ``NumCols`` - 1 tails on its column VC (1 at radix 4, 3 at radix 16
        and 7 at radix 64), the last of which hands it the lock
+     - The header's age has saturated
      - ``okr_sw_alloc`` ``lock_wait_bound_a``
-   * - Output VC claim, per column buffer with a packet start at its head
+   * - Output VC claim (``okr_out_vc_alloc``), per column buffer with a packet
+       start at its head
      - ``NumRows`` cycles in which the VC can take a claim
-     - ``okr_rr_arb`` ``pass_bound_a``
+     - Counted are the cycles in which the VC is not in drain and its head
+       slot is free, or its head has started and its next slot is free
+     - ``pass_bound_a``, which restarts in every cycle the VC cannot take a
+       claim. No check spans such a cycle
    * - Shared-pool waiter, per VC whose start does not fit
      - ``NumVcs`` - 1 other waiters
-     - ``okr_rr_arb`` ``pass_bound_a``
+     - The start keeps not fitting and is not held by the tx queue
+     - ``pass_bound_a``
    * - Packet start, per VC whose start fits
      - ``NumVcs`` cycles
-     - ``okr_rr_arb`` ``pass_bound_a``, and ``make formal`` at radix 4
+     - None
+     - ``pass_bound_a``, and ``make formal`` at radix 4
    * - Link, dragonfly build, per VC with a flit ready
-     - ``NumVcs`` cycles
-     - ``okr_rr_arb`` ``pass_bound_a``
+     - ``NumVcs`` cycles in which the tx queue can take a read and holds no
+       kept first flit
+     - No discard waits in the column buffer that holds the VC's packet.
+       With discards waiting there the bound does not hold (see below)
+     - ``pass_bound_a``, which restarts in every cycle the VC is held back.
+       No check spans such a cycle
    * - Link, Clos build, per VC with a flit ready
      - fewer than 2 * (q0 + q1 + q2 + q3) grants of other VCs, where qt is
        the quantum of class t
-     - ``okr_link_arb`` ``grant_bound_a``
+     - As in the dragonfly build
+     - ``okr_link_arb`` ``grant_bound_a``, which restarts in every cycle the
+       VC is held back while another asks
    * - Drain pick, per draining VC with a packet start at a column-buffer
        head
      - ``NumVcs`` cycles
+     - None
      - ``okr_col_buf`` ``drain_bound_a``, and ``make formal`` at radix 4
    * - Discard read, per VC of one column buffer
      - 2 * ``NumVcs`` cycles
+     - None
      - ``okr_output`` ``disc_bound_a``
+
+The owed credits of an rx session are not arbitrated. They are paid in the
+fixed order of the interface notes (Credits and link sessions), whenever
+payable.
 
 A header that waits on a lock becomes a lock waiter at the latest when its
 age saturates, 511 cycles after its arrival stamp. Once handed the lock it is
@@ -572,6 +647,19 @@ the next cycle, when the link arbiter does not see the VCs whose head is in
 that buffer. Without this turn a VC streaming from one column buffer could hold
 off its discards for as long as it streams. In the Clos build a class whose
 VCs are all held back this way counts as dry for that cycle.
+
+The turn breaks the link bound. Take VCs 1 and 3 with packets started from one
+column buffer, VC 5 with packets from another, and a VC of the first buffer in
+drain whose discards never run out. A grant to VC 1 gives the first buffer's
+next cycle to a discard, so VCs 1 and 3 sit out that cycle. VC 5 is granted and
+the pointer passes VC 3, and in the cycle after that the pointer wraps and VC 1
+wins again. While VCs 1 and 5 have a flit ready in every cycle, VC 3 is never
+granted. In the Clos build the same happens to class 1 between classes 0 and
+2. Neither ``pass_bound_a`` nor the Clos ``grant_bound_a`` sees it, because the
+turn drops VC 3's request in every other cycle. This is an open fault of the
+link arbiter. The switch and output test ``disc_turn`` builds the case and
+fails in both builds, with VC 3 asking in about 1,000 of 2,000 cycles and
+granted 4 times.
 
 CSR block and error log
 -----------------------

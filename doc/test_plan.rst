@@ -1170,6 +1170,14 @@ the table says otherwise, a test runs in both builds on seed 1.
        stay out of drain for exactly the timeout. A pulse in the cycle the VC
        would enter drain must keep it out for the cycle after and the timeout
        beyond it. In these two the flag is checked in every cycle.
+   * - ``disc_turn``
+     - VC 0 drains and keeps discarding from one column buffer while VC 1
+       streams 9-flit packets from the same buffer and VC 5 from another. A
+       VC 3 packet, 400 cycles old, from the discarding buffer must be
+       delivered within 9 * ``NumVcs`` + 64 cycles, the link bound for each
+       of its flits and 64 cycles for the rest of its path. Expected to fail
+       (listed ``xfail``) because of the link turn after a discard
+       (microarchitecture notes, Grant bounds).
    * - ``random``, ``random_stalls``, ``random_sessions``
      - Seeds 1 and 2 (``random``, ``random_stalls``). One to three random
        flows per input with random lengths and gaps, random credit sizes per

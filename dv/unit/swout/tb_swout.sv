@@ -191,6 +191,7 @@ module tb_swout #(
   longint                 sink_next         [NumRows];
   int                     sink_rr           [NumRows];
   int                     sink_held         [NumRows] [NumVcs];
+  bit                     sink_keep         [NumRows] [NumVcs];  // flits never credited
   owe_mode_e              owe_mode          [NumRows];
   int                     owe_delay         [NumRows];
   int                     owe_hold          [NumRows];
@@ -679,7 +680,8 @@ module tb_swout #(
           last_tx[o] = cyc;
           model.on_tx_flit(o, tx_flit[o]);
           due = cyc + sink_delay_min[o] + below(sink_delay_max[o] - sink_delay_min[o] + 1);
-          sink_q[o].push_back(due_t'{due: due, vc: int'(tx_flit[o].vc)});
+          if (sink_keep[o][tx_flit[o].vc]) sink_held[o][tx_flit[o].vc]++;
+          else sink_q[o].push_back(due_t'{due: due, vc: int'(tx_flit[o].vc)});
         end
       end
       link_seen[o]  = link_up[o];
@@ -804,6 +806,7 @@ module tb_swout #(
       for (int v = 0; v < NumVcs; v++) begin
         drain_rise[o][v] = -1;
         drain_fall[o][v] = -1;
+        sink_keep[o][v]  = 1'b0;
       end
     end
     gcfg = '0;
@@ -3098,6 +3101,75 @@ module tb_swout #(
     if (model.missing[out_row] == 0) model.error("the drains discarded nothing");
   endtask
 
+  // LINK TURN AFTER A DISCARD
+  // VC 0 drains and keeps its column buffer at row 0 discarding, while VC 1 streams from the
+  // same buffer and VC 5 from another. Each link read of VC 1 gives that buffer's next cycle
+  // to a discard. VC 3's packet, started from the same buffer, must still be granted within
+  // NumVcs cycles for each of its flits.
+  task automatic test_disc_turn();
+    int out_row;
+    int drained;
+    int streamer;
+    int other;
+    int late;
+    int timeout;
+    int id;
+    int asked;
+    int granted;
+    longint injected;
+    out_row = NumRows - 1;
+    timeout = 100;
+    start_drain_test(out_row, timeout);
+    links_up();
+    drained  = input_at(0, 0);
+    streamer = input_at(0, 1);
+    late     = input_at(0, 2);
+    other    = input_at(1, 0);
+    add_flow(drained, out_row, 0);
+    set_source(drained, len_mask(9), -1, 3);
+    add_flow(streamer, out_row, 1);
+    set_source(streamer, len_mask(9), -1, 3);
+    add_flow(other, out_row, 5);
+    set_source(other, len_mask(9), -1, 3);
+    sink_keep[out_row][0] = 1'b1;
+    wait_drain(out_row, 8'b0000_0001, 4 * timeout + 1000, "disc_turn");
+    wait_cycles(300);
+
+    // One packet on VC 3 from the discarding buffer, 400 cycles old so that it wins the
+    // subswitch by age. The link bound lets each of its 9 flits wait NumVcs cycles, and its
+    // start, the pipeline and the zero-load budget add the rest.
+    id = inject(late, out_row, 3, MaxPktFlits, 400);
+    injected = cyc;
+    asked = 0;
+    granted = 0;
+    while (model.pkts[id].tail_cycle < 0 && cyc - injected < 2000) begin
+      @(negedge clk);
+      if (g_output[NumRows-1].u_output.link_req[3]) asked++;
+      if (g_output[NumRows-1].u_output.link_grant[3]) granted++;
+    end
+    metrics.push_back($sformatf(
+                      "METRIC disc_turn vc3_delivered_after=%0d limit=%0d vc3_link_requests=%0d vc3_link_grants=%0d",
+                      (model.pkts[id].tail_cycle < 0) ? -1 : model.pkts[id].tail_cycle - injected,
+                      MaxPktFlits * NumVcs + 64,
+                      asked,
+                      granted
+                      ));
+    if (model.pkts[id].tail_cycle < 0 ||
+        model.pkts[id].tail_cycle - injected > MaxPktFlits * NumVcs + 64)
+      model.error($sformatf(
+                  "VC 3 packet %0d not delivered within %0d cycles while VCs 1 and 5 stream and VC 0 drains",
+                  id,
+                  MaxPktFlits * NumVcs + 64
+                  ));
+
+    stop_sources();
+    sink_keep[out_row][0] = 1'b0;
+    wait_cycles(200);
+    release_hold(out_row);
+    wait_quiet(20000, "disc_turn");
+    final_checks("disc_turn");
+  endtask
+
   // RANDOM TRAFFIC
   // Plain traffic has neighbor stalls well under the watchdog, so nothing may be lost. With
   // stalls, neighbors also stall past the watchdog and software clears drains. With sessions,
@@ -3270,6 +3342,7 @@ module tb_swout #(
       "shown_at_down":     test_shown_at_down();
       "large_credits":     test_large_credits();
       "drain_clear_timer": test_drain_clear_timer();
+      "disc_turn":         test_disc_turn();
       "random":            test_random(RandomPlain);
       "random_stalls":     test_random(RandomStalls);
       "random_sessions":   test_random(RandomSessions);

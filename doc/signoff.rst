@@ -182,8 +182,7 @@ The tasks of ``make formal`` run at radix 4 with these depths and reductions:
      - 3
    * - ``tx_credit:pool`` (3 pool sizes)
      - Outstanding credits beyond the reserve never exceed the shared pool,
-       every VC is loaded at link-up, and the reserve left to a VC never
-       exceeds its available credits.
+       and the reserve left to a VC never exceeds its available credits.
      - 4
    * - ``tx_credit:conservation`` (3 pool sizes)
      - Outstanding equals unsent plus held downstream plus still owed plus
@@ -227,6 +226,153 @@ The tasks of ``make formal`` run at radix 4 with these depths and reductions:
    * - ``row_buf:in_order``, ``col_buf:in_order``
      - Every flit is read once, in order per VC.
      - 3
+
+Each proved property should also be stated by concurrent assertions in the
+RTL, which run with ``--assert`` in the Verilator tests of ``make test``
+wherever their module is built. The table gives them task by task. We matched them by reading the harnesses of ``formal/`` and the
+assertions, not by name. A property without a twin below has no RTL assertion
+that states it. The testbench checks named there are not assertions in the
+RTL. Helpers (``_h``) are invariants that make the induction go through, and
+are listed only where the RTL states them too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Task
+     - RTL assertions that state the same property
+     - Not mirrored, and why
+   * - ``free_list:ownership``
+     - ``okr_inbuf`` ``alloc_unowned_a`` (``alloc_unowned_p``),
+       ``occupancy_sum_a`` with ``occupancy_bitmap_a`` (free plus owned slots,
+       summed over the four banks rather than per bank)
+     - ``live_unowned_p``, ``live_distinct_p`` and ``pointers_p``. The RTL
+       does not assert the contents of a free list, only their use at each
+       allocation
+   * - ``inbuf:ownership``
+     - ``okr_inbuf`` ``alloc_unowned_a`` (``alloc_unowned_p`` and
+       ``no_double_alloc_p``, which is the same condition),
+       ``occupancy_sum_a`` (``free_owned_sum_p``), ``occupancy_bitmap_a``
+       (``occupancy_p``), ``residue_owned_a``, ``residue_count_a``.
+       ``free_count_p`` holds by construction, because the free count is the
+       sum of the bank counts
+     - ``live_unowned_p``, ``live_distinct_p`` and ``pointers_p``, as for
+       the free list
+   * - ``inbuf:chains``
+     - ``okr_inbuf`` ``free_read_owned_a``, ``free_walk_owned_a`` and
+       ``free_distinct_a``, which together state ``no_double_free_p``, and
+       ``read_owned_a``
+     - The chain invariants (every owned slot on exactly one chain, in
+       next-pointer order). They need the harness's record of the chain that
+       owns each slot, which the RTL does not keep. The scoreboards of the
+       input buffer and router testbenches check the data and order of every
+       packet
+   * - ``inbuf:traffic``
+     - None needed
+     - A cover task. It shows that the ingress model of the chain task admits
+       the named events
+   * - ``out_vc_alloc:interleave``
+     - ``okr_out_vc_alloc`` ``read_in_packet_a`` (a read that is not the tail
+       is followed by the next flit of the same packet), ``first_once_a``
+       (``first_mark_p``), ``claim_room_a`` (``two_claims_p``),
+       ``disc_unstarted_a`` (``disc_h``), and ``okr_output``
+       ``tx_no_interleave_a`` at the pins
+     - That each read takes the oldest claimed packet. The RTL keeps no
+       claim order beside the head and next slots. The switch and output
+       model checks the order of delivery per VC
+   * - ``out_vc_alloc:handover``
+     - None needed
+     - A cover task
+   * - ``output:glue``
+     - ``okr_output`` ``reset_ends_session_a``, ``session_rise_a`` and
+       ``stale_no_session_a`` (the session rules behind ``session_p``,
+       ``armed_p`` and ``status_p``, in part), ``one_start_a`` (``one_start_p``), ``start_active_a``
+       (``start_session_p``), and ``okr_tx_credit`` ``one_start_a``,
+       ``start_fits_a`` (``start_fits_p``), ``start_session_a`` and
+       ``reload_idle_a``
+     - ``accept_p``, ``reload_p``, ``credit_in_p``, ``pool_sizes_p``,
+       ``link_seen_p``, and the exact match of the session registers with the
+       harness's session model. They tie the port to that model, which the RTL
+       has no copy of
+   * - ``tx_credit:pool`` (3 pool sizes)
+     - ``okr_tx_credit`` ``shared_limit_a`` (``unit_shared_p``) and
+       ``out_range_a`` (``no_carry_h``), ``okr_out_vc_alloc``
+       ``reserve_in_avail_a`` (``reserve_avail_p``, checked while the
+       session is active and port reset clear, so not in the first cycle of
+       port reset)
+     - None. Simulation runs these at the pool sizes of the tests, the proof
+       at three small pairs
+   * - ``tx_credit:conservation`` (3 pool sizes)
+     - ``okr_tx_credit`` ``out_conserved_a`` and ``excess_clipped_a``: the
+       outstanding count equals the load plus the starts less the clipped
+       returns, at the pins
+     - The split into unsent, held, owed and returning credits, and
+       ``no_excess_p``, ``ds_shared_p`` and ``ds_occupancy_p``. They are
+       about the downstream's buffer, which is outside the RTL. The tx BFM of
+       the router testbench checks that no flit overruns the downstream, and
+       both testbenches compare the excess credit count with their model
+   * - ``rx_credit:conservation_low``, ``rx_credit:conservation_high``
+     - ``okr_ingress`` ``credit_conserved_a`` (the upstream's count at the
+       pins equals the accounting's count, less frees not yet applied, plus
+       pending, dropped and returning credits), ``okr_rx_credit``
+       ``owed_conserved_a``, ``owed_bound_a`` and
+       ``pending_no_saturation_a``, ``okr_rx_acct`` ``used_bound_a`` and
+       ``full_outside_session_a`` (parts of ``counts_h`` and ``idle_h``)
+     - The form through held and owed credits. ``credit_conserved_a`` states
+       it through the accounting, which ``rx_credit:pool`` ties to held and
+       owed credits (``used_h``)
+   * - ``rx_credit:residue``
+     - ``okr_rx_credit`` ``owed_is_payable_plus_residue_a``
+       (``owed_residue_p``) and ``payable_within_owed_a``
+     - None
+   * - ``rx_credit:pool``
+     - ``okr_rx_acct`` ``shared_bound_a`` (``shared_pool_p``) and
+       ``shared_matches_vcs_a`` (``shared_h``), ``okr_ingress``
+       ``nothing_free_at_start_a`` (``start_full_p``)
+     - ``no_overrun_p``. It holds only for an upstream that keeps the same
+       accounting, which the RTL cannot see. The router tests compare the
+       overrun count of every port with the model, which predicts overruns
+       only where a test injects them
+   * - ``sw_alloc:locks``
+     - ``okr_switch`` ``no_interleave_a`` and ``packet_starts_a`` (taken from
+       the column channel, apart from the locks), ``okr_sw_alloc``
+       ``lock_owner_grants_a``, ``lock_free_body_a`` and
+       ``body_owns_lock_a`` (``no_interleave_p``), ``credit_range_a``,
+       ``credit_no_excess_a`` and ``credit_no_overdraw_a``, and
+       ``okr_col_buf`` ``count_range_a`` and ``no_overflow_a``
+       (``credit_bound_p``)
+     - None
+   * - ``sw_alloc:bound``
+     - ``okr_sw_alloc`` ``grant_bound_a``, the same count with the same
+       bound, in every size the tests build
+     - The helpers ``urgency_p`` and ``urgent_bound_p``
+   * - ``rr_arb:start_bound``
+     - ``okr_rr_arb`` ``pass_bound_a`` (``start_bound_p``, in the start
+       arbiter where every grant advances the pointer), ``grant_onehot_a``,
+       ``grant_in_req_a`` and ``grant_when_req_a`` (``grant_p``)
+     - None
+   * - ``row_buf:in_order``
+     - ``okr_row_buf`` ``head_valid_a``, ``head_stored_a``,
+       ``head_bypass_a`` and ``count_range_a`` (``head_p``), and
+       ``count_matches_ptrs_a`` (part of ``stored_h``)
+     - ``in_order_p``. The RTL carries no sequence numbers. The switch and
+       output model and the router scoreboard check every flit's data and
+       order
+   * - ``row_buf:traffic``
+     - None needed
+     - A cover task
+   * - ``col_buf:in_order``
+     - ``okr_col_buf`` ``count_range_a``, ``no_overflow_a`` and
+       ``no_underflow_a`` (a read only while the VC holds a flit, part of
+       ``ready_p``)
+     - ``in_order_p``, as for the row buffer, and the other half of
+       ``ready_p`` (a VC with a flit offers it)
+   * - ``col_buf:traffic``
+     - None needed
+     - A cover task
+   * - ``col_buf:drain_bound``
+     - ``okr_col_buf`` ``drain_bound_a``, the same count with the same bound
+     - None
 
 Rx credit tasks
 ~~~~~~~~~~~~~~~

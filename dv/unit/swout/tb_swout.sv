@@ -191,6 +191,7 @@ module tb_swout #(
   longint                 sink_next         [NumRows];
   int                     sink_rr           [NumRows];
   int                     sink_held         [NumRows] [NumVcs];
+  bit                     sink_keep         [NumRows] [NumVcs];  // flits never credited
   owe_mode_e              owe_mode          [NumRows];
   int                     owe_delay         [NumRows];
   int                     owe_hold          [NumRows];
@@ -720,7 +721,8 @@ module tb_swout #(
           last_tx[o] = cyc;
           model.on_tx_flit(o, tx_flit[o]);
           due = cyc + sink_delay_min[o] + below(sink_delay_max[o] - sink_delay_min[o] + 1);
-          sink_q[o].push_back(due_t'{due: due, vc: int'(tx_flit[o].vc)});
+          if (sink_keep[o][tx_flit[o].vc]) sink_held[o][tx_flit[o].vc]++;
+          else sink_q[o].push_back(due_t'{due: due, vc: int'(tx_flit[o].vc)});
         end
       end
       link_seen[o]  = link_up[o];
@@ -852,6 +854,7 @@ module tb_swout #(
       for (int v = 0; v < NumVcs; v++) begin
         drain_rise[o][v] = -1;
         drain_fall[o][v] = -1;
+        sink_keep[o][v]  = 1'b0;
       end
     end
     foreach (col_tag_id[r, o, v]) begin
@@ -3195,6 +3198,201 @@ module tb_swout #(
     final_checks("link share");
   endtask
 
+  // DRAIN_CLEAR AND THE TIMER
+  // One VC streams into an output whose neighbor then stops paying. A clear before the
+  // timeout changes nothing. A clear in drain ends it and restarts the timer, so the VC drains
+  // again the timeout after. A clear in the cycle the VC would enter drain keeps it out and
+  // restarts the timer the same way.
+  int probe_row = -1;
+  int probe_vc = 0;
+  int probe_left = -1;  // flits of probe_vc not credited after its latest return
+
+  always @(negedge clk) begin
+    if (probe_row >= 0 && model != null && model.sink[probe_row].last_return[probe_vc] == cyc)
+      probe_left = model.sink[probe_row].outstanding[probe_vc];
+  end
+
+  // Drives a DRAIN_CLEAR pulse of one VC in cycle when, as the monitor numbers cycles.
+  task automatic clear_drain_in(int out_row, int vc, longint when);
+    @(negedge clk);
+    if (cyc > when - 1) begin
+      model.error($sformatf("DRAIN_CLEAR for cycle %0d asked in cycle %0d", when, cyc));
+      finish_test();
+    end
+    while (cyc < when - 1) @(negedge clk);
+    cfg_drv[out_row].drain_clear[vc] = 1'b1;
+  endtask
+
+  // Checks one VC's drain flag in every cycle from first to rise_at, where it must rise, and
+  // drives a DRAIN_CLEAR pulse in cycle clear_at if that is not negative.
+  task automatic expect_drain_rise(int out_row, int vc, longint first, longint rise_at,
+                                   longint clear_at, string where);
+    forever begin
+      @(negedge clk);
+      if (cyc == clear_at - 1) cfg_drv[out_row].drain_clear[vc] = 1'b1;
+      if (cyc >= first && drain[out_row][vc] != (cyc >= rise_at)) begin
+        model.error($sformatf(
+                    "%s: VC %0d drain %0d in cycle %0d, rise expected in cycle %0d",
+                    where,
+                    vc,
+                    drain[out_row][vc],
+                    cyc,
+                    rise_at
+                    ));
+        finish_test();
+      end
+      if (cyc >= rise_at) break;
+    end
+  endtask
+
+  task automatic test_drain_clear_timer();
+    int     out_row;
+    int     a;
+    int     vc;
+    int     timeout;
+    longint stop_at;
+    longint first_clear;
+    longint last_return;
+    longint cleared;
+    longint meet;
+    longint first_rise;
+    out_row = 1 % NumRows;
+    vc = 3;
+    timeout = 200;
+    start_drain_test(out_row, timeout);
+    links_up();
+    a = input_at(2, 1);
+    add_flow(a, out_row, vc);
+    set_source(a, 9'b111111111, -1, 3);
+    probe_row = out_row;
+    probe_vc  = vc;
+    wait_cycles(300);
+    if (drain[out_row] != 0) model.error("drain while credits flow");
+
+    // The neighbor stops. A clear halfway to the timeout leaves the entry time alone.
+    sink_stuck[out_row] = 1'b1;
+    stop_at = cyc;
+    first_clear = stop_at + timeout / 2;
+    clear_drain_in(out_row, vc, first_clear);
+    wait_drain(out_row, NumVcs'(1) << vc, 2 * timeout, "drain_clear_timer");
+    last_return = model.sink[out_row].last_return[vc];
+    if (probe_left <= 0)
+      model.error($sformatf(
+                  "setup: %0d flits in flight after the last return in cycle %0d (stop %0d)",
+                  probe_left,
+                  last_return,
+                  stop_at
+                  ));
+    if (first_clear <= last_return || first_clear >= last_return + timeout + 1)
+      model.error(
+          $sformatf(
+          "setup: first clear in cycle %0d, last return in cycle %0d", first_clear, last_return));
+    first_rise = drain_rise[out_row][vc];
+    if (first_rise != last_return + timeout + 2 || drain_fall[out_row][vc] >= 0)
+      model.error($sformatf(
+                  "VC %0d entered drain %0d cycles after its last return, cleared on the way, expected %0d",
+                  vc,
+                  drain_rise[out_row][vc] - last_return,
+                  timeout + 2
+                  ));
+
+    // A clear in drain ends it in the next cycle and restarts the timer
+    wait_cycles(40);
+    cleared = cyc + 3;
+    clear_drain_in(out_row, vc, cleared);
+    expect_drain_rise(out_row, vc, cleared + 1, cleared + 1 + timeout, -1, "clear in drain");
+
+    // The clear meets the expiry: end the drain, then clear again in the cycle the VC would
+    // enter drain
+    wait_cycles(30);
+    cleared = cyc + 3;
+    meet = cleared + timeout;
+    clear_drain_in(out_row, vc, cleared);
+    expect_drain_rise(out_row, vc, cleared + 1, meet + 1 + timeout, meet, "clear at the expiry");
+    metrics.push_back($sformatf(
+                      "METRIC drain_clear_timer timeout=%0d first_drain_after_last_return=%0d",
+                      timeout,
+                      first_rise - last_return
+                      ));
+    probe_row = -1;
+
+    // The neighbor pays again
+    sink_stuck[out_row] = 1'b0;
+    stop_sources();
+    wait_quiet(20000, "drain_clear_timer");
+    final_checks("drain_clear_timer");
+    if (model.missing[out_row] == 0) model.error("the drains discarded nothing");
+  endtask
+
+  // LINK TURN AFTER A DISCARD
+  // VC 0 drains and keeps its column buffer at row 0 discarding, while VC 1 streams from the
+  // same buffer and VC 5 from another. Each link read of VC 1 gives that buffer's next cycle
+  // to a discard. VC 3's packet, started from the same buffer, must still be granted within
+  // NumVcs cycles for each of its flits.
+  task automatic test_disc_turn();
+    int out_row;
+    int drained;
+    int streamer;
+    int other;
+    int late;
+    int timeout;
+    int id;
+    int asked;
+    int granted;
+    longint injected;
+    out_row = NumRows - 1;
+    timeout = 100;
+    start_drain_test(out_row, timeout);
+    links_up();
+    drained  = input_at(0, 0);
+    streamer = input_at(0, 1);
+    late     = input_at(0, 2);
+    other    = input_at(1, 0);
+    add_flow(drained, out_row, 0);
+    set_source(drained, len_mask(9), -1, 3);
+    add_flow(streamer, out_row, 1);
+    set_source(streamer, len_mask(9), -1, 3);
+    add_flow(other, out_row, 5);
+    set_source(other, len_mask(9), -1, 3);
+    sink_keep[out_row][0] = 1'b1;
+    wait_drain(out_row, 8'b0000_0001, 4 * timeout + 1000, "disc_turn");
+    wait_cycles(300);
+
+    // One packet on VC 3 from the discarding buffer, 400 cycles old so that it wins the
+    // subswitch by age. The link bound lets each of its 9 flits wait NumVcs cycles, and its
+    // start, the pipeline and the zero-load budget add the rest.
+    id = inject(late, out_row, 3, MaxPktFlits, 400);
+    injected = cyc;
+    asked = 0;
+    granted = 0;
+    while (model.pkts[id].tail_cycle < 0 && cyc - injected < 2000) begin
+      @(negedge clk);
+      if (g_output[NumRows-1].u_output.link_req[3]) asked++;
+      if (g_output[NumRows-1].u_output.link_grant[3]) granted++;
+    end
+    metrics.push_back($sformatf(
+                      "METRIC disc_turn vc3_delivered_after=%0d limit=%0d vc3_link_requests=%0d vc3_link_grants=%0d",
+                      (model.pkts[id].tail_cycle < 0) ? -1 : model.pkts[id].tail_cycle - injected,
+                      MaxPktFlits * NumVcs + 64,
+                      asked,
+                      granted
+                      ));
+    if (model.pkts[id].tail_cycle < 0 ||
+        model.pkts[id].tail_cycle - injected > MaxPktFlits * NumVcs + 64)
+      model.error($sformatf(
+                  "VC 3 packet %0d not delivered within %0d cycles while VCs 1 and 5 stream and VC 0 drains",
+                  id,
+                  MaxPktFlits * NumVcs + 64
+                  ));
+
+    stop_sources();
+    sink_keep[out_row][0] = 1'b0;
+    wait_cycles(200);
+    release_hold(out_row);
+    wait_quiet(20000, "disc_turn");
+    final_checks("disc_turn");
+  endtask
+
   // RANDOM TRAFFIC
   // Plain traffic has neighbor stalls well under the watchdog, so nothing may be lost. With
   // stalls, neighbors also stall past the watchdog and software clears drains. With sessions,
@@ -3367,6 +3565,8 @@ module tb_swout #(
       "link_wait":         test_link_wait();
       "shown_at_down":     test_shown_at_down();
       "large_credits":     test_large_credits();
+      "drain_clear_timer": test_drain_clear_timer();
+      "disc_turn":         test_disc_turn();
       "random":            test_random(RandomPlain);
       "random_stalls":     test_random(RandomStalls);
       "random_sessions":   test_random(RandomSessions);

@@ -512,8 +512,7 @@ Grant bounds
 ------------
 
 Every arbiter of the router is built to grant a request that keeps asking
-within a fixed bound. The link arbiter misses its bound while discards wait in
-a column buffer, as described below the table. The table lists every arbiter,
+within a fixed bound. The table lists every arbiter,
 from the input to the output, with its bound, the condition under which the
 bound holds and the check that holds it. A bound is in cycles where the arbiter grants in every cycle it may, and
 otherwise counts grants, tails or waiters. Each ``okr_rr_arb`` carries
@@ -606,18 +605,22 @@ a request but never starve it.
      - None
      - ``pass_bound_a``, and ``make formal`` at radix 4
    * - Link, dragonfly build, per VC with a flit ready
-     - ``NumVcs`` cycles in which the tx queue can take a read and holds no
-       kept first flit
-     - No discard waits in the column buffer that holds the VC's packet.
-       With discards waiting there the bound does not hold (see below)
-     - ``pass_bound_a``, which restarts in every cycle the VC is held back.
-       No check spans such a cycle
+     - 2 * ``NumVcs`` cycles in which the tx queue can take a read and holds
+       no kept first flit
+     - None. Without a discard turn (see below) the bound is ``NumVcs`` such
+       cycles
+     - ``okr_link_arb`` ``wait_bound_a``, which counts the cycles of the
+       bound, held picks included, and ``make formal``
+       (``link_arb:df_bound``)
    * - Link, Clos build, per VC with a flit ready
-     - fewer than 2 * (q0 + q1 + q2 + q3) grants of other VCs, where qt is
-       the quantum of class t
-     - As in the dragonfly build
-     - ``okr_link_arb`` ``grant_bound_a``, which restarts in every cycle the
-       VC is held back while another asks
+     - 4 * (Q - q + 1) cycles as in the dragonfly build, where Q is q0 + q1 +
+       q2 + q3, qt is the quantum of class t and q that of the VC's own class
+       (16 cycles at the reset value of ``CLOS_WEIGHTS``). Fewer than 2 * Q
+       of them grant other VCs
+     - The weights do not change
+     - ``okr_link_arb`` ``wait_bound_a`` in cycles and ``grant_bound_a`` in
+       grants of other VCs, and ``make formal`` (``link_arb:clos_bound``,
+       quanta 1 to 3)
    * - Drain pick, per draining VC with a packet start at a column-buffer
        head
      - ``NumVcs`` cycles
@@ -641,28 +644,33 @@ bounds.
 
 The Clos link bound follows from deficit round robin. A VC that keeps asking
 sees at most two turns of each other class and one grant of the other VC of its
-own class. The waiter's start is not bounded in cycles alone, because it
-waits for downstream credits, which the watchdog bounds.
+own class, which is at most 2 * (Q - q) + 1 grants of other VCs. The waiter's
+start is not bounded in cycles alone, because it waits for downstream credits,
+which the watchdog bounds.
 
 A discard read and a link read of one column buffer cannot share a cycle. The
 link read goes first, and a discard it keeps off the buffer takes the buffer in
-the next cycle, when the link arbiter does not see the VCs whose head is in
-that buffer. Without this turn a VC streaming from one column buffer could hold
-off its discards for as long as it streams. In the Clos build a class whose
-VCs are all held back this way counts as dry for that cycle.
+the next cycle. In that cycle the VCs whose head is in that buffer are masked
+at the link arbiter. Without this turn a VC streaming from one column buffer
+could hold off its discards for as long as it streams.
 
-The turn breaks the link bound. Take VCs 1 and 3 with packets started from one
-column buffer, VC 5 with packets from another, and a VC of the first buffer in
-drain whose discards never run out. A grant to VC 1 gives the first buffer's
-next cycle to a discard, so VCs 1 and 3 sit out that cycle. VC 5 is granted and
-the pointer passes VC 3, and in the cycle after that the pointer wraps and VC 1
-wins again. While VCs 1 and 5 have a flit ready in every cycle, VC 3 is never
-granted. In the Clos build the same happens to class 1 between classes 0 and
-2. Neither ``pass_bound_a`` nor the Clos ``grant_bound_a`` sees it, because the
-turn drops VC 3's request in every other cycle. This is an open fault of the
-link arbiter. The switch and output test ``disc_turn`` builds the case and
-fails in both builds, with VC 3 asking in about 1,000 of 2,000 cycles and
-granted 4 times.
+The arbiter decides on the unmasked request, exactly as it would without the
+turn. If it picks a masked VC, it grants nothing and keeps its state (the
+round-robin pointer, or the class turn, deficit and sibling pointer of the Clos
+build). A cycle without a grant has no link read, so nothing is masked in the
+cycle after it, and the arbiter grants again from the same state. We use this
+rule because masking the request itself lets a VC of another buffer take the
+masked cycle and move the pointer past the masked VCs. With one VC streaming
+and one draining in a buffer, a second VC of that buffer could then wait
+without limit, which the switch and output test ``disc_turn`` builds.
+
+A held pick therefore costs the link one idle cycle, and only while discards
+wait. At most one such cycle comes before each grant, so each bound in cycles
+is twice the number of grants up to and including the VC's own, at most
+``NumVcs`` in the dragonfly build and 2 * (Q - q) + 2 in the Clos build. Both
+bounds are tight, and the ``link_arb`` proofs fail with a bound one cycle
+shorter. A change of ``CLOS_WEIGHTS`` restarts the counts of both checks, and
+the proof holds the weights fixed.
 
 CSR block and error log
 -----------------------

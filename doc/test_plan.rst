@@ -1215,9 +1215,7 @@ the table says otherwise, a test runs in both builds on seed 1.
        streams 9-flit packets from the same buffer and VC 5 from another. A
        VC 3 packet, 400 cycles old, from the discarding buffer must be
        delivered within 9 * ``NumVcs`` + 64 cycles, the link bound for each
-       of its flits and 64 cycles for the rest of its path. Expected to fail
-       (listed ``xfail``) because of the link turn after a discard
-       (microarchitecture notes, Grant bounds).
+       of its flits and 64 cycles for the rest of its path.
    * - ``random``, ``random_stalls``, ``random_sessions``
      - Seeds 1 and 2 (``random``, ``random_stalls``). One to three random
        flows per input with random lengths and gaps, random credit sizes per

@@ -5,6 +5,7 @@ module okr_link_arb #(
     input  logic                                                        clk_i,
     input  logic                                                        rst_ni,
     input  logic [           okr_pkg::NumVcs-1:0]                       req_i,
+    input  logic [           okr_pkg::NumVcs-1:0]                       mask_i,
     input  logic [okr_pkg::NumTrafficClasses-1:0][okr_pkg::WeightW-1:0] weight_i,
     output logic [           okr_pkg::NumVcs-1:0]                       grant_o,
     output logic                                                        valid_o
@@ -13,6 +14,25 @@ module okr_link_arb #(
   import okr_pkg::*;
 
   `include "okr_assert.svh"
+
+  // MASKED PICK
+  // The pick is made on the unmasked request. A masked pick is not granted and leaves the
+  // arbiter as it was, so the next cycle, which has no link read before it and so no mask,
+  // grants it. Deciding on the masked request instead lets other rows move the pointer past
+  // a VC in every masked cycle.
+  logic [NumVcs-1:0] pick;
+  logic              pick_valid;
+  logic              blocked;
+
+`ifndef OKR_NO_ASSERT
+  localparam int unsigned LimitW = WeightW + $clog2(NumTrafficClasses) + 2;
+  logic [NumVcs-1:0][LimitW-1:0] wait_limit;  // cycles
+  logic                          weights_changed;
+`endif
+
+  assign blocked = |(pick & mask_i);
+  assign grant_o = blocked ? '0 : pick;
+  assign valid_o = pick_valid && !blocked;
 
   if (Build == BuildClos) begin : gen_drr
     // DEFICIT ROUND ROBIN
@@ -49,7 +69,7 @@ module okr_link_arb #(
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .req_i    (class_req & {NumTrafficClasses{!keep}}),
-        .advance_i(1'b1),
+        .advance_i(!blocked),
         .grant_o  (turn),
         .valid_o  (turn_valid)
     );
@@ -67,24 +87,24 @@ module okr_link_arb #(
 
     // Two VCs per class (the message classes) alternate.
     always_comb begin
-      grant_o = '0;
+      pick = '0;
       if (keep || turn_valid) begin
         if (class_vc_req[served] == 2'b11) begin
-          grant_o[{served, vc_ptr_q[served]}] = 1'b1;
+          pick[{served, vc_ptr_q[served]}] = 1'b1;
         end else begin
-          grant_o[{served, class_vc_req[served][1]}] = 1'b1;
+          pick[{served, class_vc_req[served][1]}] = 1'b1;
         end
       end
     end
 
-    assign valid_o = keep || turn_valid;
+    assign pick_valid = keep || turn_valid;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         current_q <= '0;
         deficit_q <= '0;
         vc_ptr_q  <= '0;
-      end else begin
+      end else if (!blocked) begin
         if (keep) begin
           deficit_q <= deficit_q - 1'b1;
         end else if (turn_valid) begin
@@ -104,19 +124,28 @@ module okr_link_arb #(
 `ifndef OKR_NO_ASSERT
     // GRANT BOUND
     // A VC that keeps asking sees at most two turns of every other class and one grant of
-    // its sibling, so fewer than twice the sum of the quanta go to other VCs. Cycles
-    // without any request keep the count, and a change of the weights restarts it.
-    localparam int unsigned SumW = WeightW + ClassW + 2;
+    // its sibling, so fewer than twice the sum of the quanta go to other VCs. With at most
+    // one masked cycle before each grant, that is 4 * (Q - q + 1) cycles, where Q is the sum
+    // of the quanta and q the quantum of the VC's own class. A change of the weights
+    // restarts both counts.
+    localparam int unsigned SumW = LimitW;
     logic [             SumW-1:0]              quantum_sum;
+    logic [NumTrafficClasses-1:0][   SumW-1:0] class_quantum;
     logic [           NumVcs-1:0][   SumW-1:0] passed_q;
     logic [NumTrafficClasses-1:0][WeightW-1:0] weight_q;
 
     always_comb begin
       quantum_sum = '0;
       for (int t = 0; t < NumTrafficClasses; t++) begin
-        quantum_sum += (weight_i[t] == '0) ? SumW'(1) : SumW'(weight_i[t]);
+        class_quantum[t] = (weight_i[t] == '0) ? SumW'(1) : SumW'(weight_i[t]);
+        quantum_sum += class_quantum[t];
+      end
+      for (int v = 0; v < NumVcs; v++) begin
+        wait_limit[v] = SumW'(4) * (quantum_sum - class_quantum[v/VcsPerClass] + SumW'(1));
       end
     end
+
+    assign weights_changed = weight_i != weight_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -125,7 +154,7 @@ module okr_link_arb #(
       end else begin
         weight_q <= weight_i;
         for (int v = 0; v < NumVcs; v++) begin
-          if (grant_o[v] || (!req_i[v] && (|req_i)) || (weight_i != weight_q)) begin
+          if (grant_o[v] || (!req_i[v] && (|req_i)) || weights_changed) begin
             passed_q[v] <= '0;
           end else if (valid_o && (passed_q[v] != '1)) begin
             passed_q[v] <= passed_q[v] + 1'b1;
@@ -137,6 +166,9 @@ module okr_link_arb #(
     for (genvar v = 0; v < NumVcs; v++) begin : gen_bound_checks
       `OKR_ASSERT(grant_bound_a, req_i[v] |-> passed_q[v] < 2 * quantum_sum)
     end
+
+    `OKR_ASSERT(held_state_a,
+                blocked |=> $stable({current_q, deficit_q, vc_ptr_q, gen_drr.u_class_arb.mask_q}))
 `endif
   end else begin : gen_rr
     okr_rr_arb #(
@@ -145,17 +177,55 @@ module okr_link_arb #(
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .req_i    (req_i),
-        .advance_i(1'b1),
-        .grant_o  (grant_o),
-        .valid_o  (valid_o)
+        .advance_i(!blocked),
+        .grant_o  (pick),
+        .valid_o  (pick_valid)
     );
 
     logic unused_weight;
     assign unused_weight = ^weight_i;
+
+`ifndef OKR_NO_ASSERT
+    // Each of the NumVcs - 1 other VCs is granted at most once before this one, and at most
+    // one masked cycle comes before each grant.
+    assign wait_limit      = {NumVcs{LimitW'(2 * NumVcs)}};
+    assign weights_changed = 1'b0;
+
+    `OKR_ASSERT(held_state_a, blocked |=> $stable(gen_rr.u_vc_arb.mask_q))
+`endif
   end
 
+  // ASSERTIONS
   `OKR_ASSERT(grant_onehot_a, $onehot0(grant_o))
-  `OKR_ASSERT(grant_in_req_a, (grant_o & ~req_i) == '0)
-  `OKR_ASSERT(work_conserving_a, (|req_i) |-> valid_o)
+  `OKR_ASSERT(valid_grant_a, valid_o == (grant_o != '0))
+  `OKR_ASSERT(grant_in_req_a, (grant_o & ~(req_i & ~mask_i)) == '0)
+  `OKR_ASSERT(work_conserving_a, (|req_i) && !blocked |-> valid_o)
+  `OKR_ASSERT(mask_after_grant_a, (mask_i != '0) |-> $past(valid_o))
+
+`ifndef OKR_NO_ASSERT
+  // WAIT BOUND
+  // Cycles that a VC has asked without a grant, masked cycles included. A cycle in which
+  // other VCs ask and this one does not restarts the count, and a cycle without any request
+  // keeps it.
+  logic [NumVcs-1:0][LimitW-1:0] waited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waited_q <= '0;
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (grant_o[v] || (!req_i[v] && (|req_i)) || weights_changed) begin
+          waited_q[v] <= '0;
+        end else if (req_i[v] && (waited_q[v] != '1)) begin
+          waited_q[v] <= waited_q[v] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar v = 0; v < NumVcs; v++) begin : gen_wait_checks
+    `OKR_ASSERT(wait_bound_a, req_i[v] |-> waited_q[v] < wait_limit[v])
+  end
+`endif
 
 endmodule

@@ -384,17 +384,18 @@ module okr_output #(
 
   // A discard that a link read kept off its column buffer takes that buffer in the next
   // cycle. Otherwise a VC streaming from one column buffer could hold off its discards
-  // for as long as it streams.
+  // for as long as it streams. The arbiter sees the VCs of that buffer as masked rather
+  // than as not asking, and grants nothing when it picks one of them.
   logic [NumRows-1:0] disc_turn_q;
-  logic [ NumVcs-1:0] row_free;
+  logic [ NumVcs-1:0] row_taken;
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      row_free[v] = !disc_turn_q[vc_row[v]];
+      row_taken[v] = disc_turn_q[vc_row[v]];
     end
   end
 
-  assign link_req = vc_link_req & row_free & {NumVcs{tx_room && !tx_hold}};
+  assign link_req = vc_link_req & {NumVcs{tx_room && !tx_hold}};
 
   okr_link_arb #(
       .Build(Build)
@@ -402,6 +403,7 @@ module okr_output #(
       .clk_i   (clk_i),
       .rst_ni  (rst_n),
       .req_i   (link_req),
+      .mask_i  (row_taken),
       .weight_i(gcfg_i.clos_weight),
       .grant_o (link_grant),
       .valid_o (link_valid)

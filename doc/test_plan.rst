@@ -1382,7 +1382,8 @@ Allocator contention:
      - two or more requests, all requesting, contention while the grant is
        not taken
    * - Link arbiter (``okr_link_arb``)
-     - two or more VCs, all eight VCs
+     - two or more VCs, all eight VCs, a pick held because its column buffer
+       is in a discard turn, a grant while another column buffer is in one
    * - Column buffer drain (``okr_output_cover``)
      - two VCs of one column buffer draining at once
 

@@ -102,9 +102,12 @@ bind okr_sw_arb okr_sw_arb_cover #(
 );
 
 bind okr_link_arb okr_link_arb_cover u_cover (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .req_i (req_i)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (req_i),
+    .mask_i (mask_i),
+    .valid_o(valid_o),
+    .blocked(blocked)
 );
 
 bind okr_csr okr_csr_cover u_cover (

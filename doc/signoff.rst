@@ -176,6 +176,13 @@ The tasks of ``make formal`` run at radix 4 with these depths and reductions:
        than the VC's available credits (given the reserve bound of
        ``tx_credit:pool``).
      - 3
+   * - ``link_arb:df_bound``, ``link_arb:clos_bound``
+     - For a port that masks VCs only in the cycle after a link grant, a VC
+       that keeps asking is granted within 2 * ``NumVcs`` cycles in the
+       dragonfly build and 4 * (Q - q + 1) cycles in the Clos build (fixed
+       quanta of 1 to 3). Every grant goes to a VC that asks and is not
+       masked, and a cycle whose pick is not masked grants.
+     - None (``abc pdr``)
    * - ``tx_credit:pool`` (3 pool sizes)
      - Outstanding credits beyond the reserve never exceed the shared pool,
        and the reserve left to a VC never exceeds its available credits.
@@ -290,6 +297,13 @@ are listed only where the RTL states them too.
        ``link_seen_p``, and the exact match of the session registers with the
        harness's session model. They tie the port to that model, which the RTL
        has no copy of
+   * - ``link_arb:df_bound``, ``link_arb:clos_bound``
+     - ``okr_link_arb`` ``wait_bound_a`` (``bound_p``, the same count with
+       the same bound), ``grant_onehot_a``, ``valid_grant_a`` and
+       ``grant_in_req_a`` (``grant_p``), ``work_conserving_a`` (``work_p``),
+       and ``mask_after_grant_a``, which checks the assumption ``mask_m`` at
+       the output port
+     - None
    * - ``tx_credit:pool`` (3 pool sizes)
      - ``okr_tx_credit`` ``shared_limit_a`` (``unit_shared_p``) and
        ``out_range_a`` (``no_carry_h``), ``okr_out_vc_alloc``

@@ -17,9 +17,9 @@ module okr_link_arb #(
 
   // MASKED PICK
   // The pick is made on the unmasked request. A masked pick is not granted and leaves the
-  // arbiter as it was, so the next cycle, which has no link read before it and so no mask,
-  // grants it. Deciding on the masked request instead lets other rows move the pointer past
-  // a VC in every masked cycle.
+  // arbiter as it was. The next cycle follows no link read, so it has no mask and grants
+  // from the same state. Picking from the masked request instead would let other rows move
+  // the pointer past a masked VC in every masked cycle.
   logic [NumVcs-1:0] pick;
   logic              pick_valid;
   logic              blocked;

@@ -11,12 +11,13 @@ what we tried that did not work.
 Test runs
 ---------
 
-We ran ``make ci`` with ``JOBS=8`` on a clean clone of commit 911ec82 with an
-empty ``HOME``. Its figures, and those of its coverage, formal and mutant
-steps, are in the results table of the README. For its first 3 minutes the 8
-cores also ran the layout of the global CSR block at 2 threads. The check
-before it, of commit 09b1c6a, took 28 minutes and 166 CPU minutes for 390
-tests beside a layout for most of its run.
+We ran ``.ci/run`` (``make ci`` with ``JOBS=8``) on a clean clone of commit
+acc133d with an empty ``HOME``. Its figures, and those of its coverage, formal
+and mutant steps, are in the results table of the README. The 8 cores also ran
+the test runs of other work throughout, so its wall time of 33 minutes is not
+that of an idle machine, and its CPU time was not measured. The check before
+it, of commit 911ec82 on a nearly idle machine, took 15 minutes and 88 CPU
+minutes.
 
 Before merging, the changes of this round ran these subsets: the radix-4
 router, input buffer, route and switch and output tests after the merge of

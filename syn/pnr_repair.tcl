@@ -7,3 +7,13 @@ if {[info exists ::env(OKR_HOLD_BUFFER_PERCENT)] && $::env(OKR_HOLD_BUFFER_PERCE
     okr_repair_timing_helper {*}$args -max_buffer_percent $::env(OKR_HOLD_BUFFER_PERCENT)
   }
 }
+
+# PLACEMENT OF HOLD BUFFERS
+# Those buffers crowd the rows next to the input pins, so detailed placement may move a
+# cell further than its default reach to find a free site.
+if {[info exists ::env(OKR_DPL_DISPLACEMENT)] && $::env(OKR_DPL_DISPLACEMENT) ne ""} {
+  rename detailed_placement okr_detailed_placement
+  proc detailed_placement {args} {
+    okr_detailed_placement -max_displacement $::env(OKR_DPL_DISPLACEMENT) {*}$args
+  }
+}

@@ -11,9 +11,10 @@ specification. The cases marked R4 come from a review of the later change that
 advertises a session's credits at link-up, and those marked R5 from a read of
 the RTL, the testbench and the results after the radix-64 acceptance runs. The
 cases marked R6 come from a read of the port reset rules, the assertions, the
-reset constraints and the test builds after the tx session change. The R3 to
-R6 cases are fixed in the specification and the RTL unless the Fix column says
-otherwise.
+reset constraints and the test builds after the tx session change. The case
+marked R7 was found by a directed test written against the grant bound table of
+the microarchitecture notes. The R3 to R7 cases are fixed in the specification
+and the RTL unless the Fix column says otherwise.
 
 The last column names the test or run that covers the case, which checks it
 through an assertion or a compare with its model. Where no test covers the
@@ -523,3 +524,21 @@ case yet, the column says so.
        the old behaviour.
      - Every test of ``make test`` and the proofs of ``make formal`` that
        read RAM data, with the new model
+   * - R7-1
+     - One column buffer of an output holds a VC in drain whose discards
+       never run out, a VC that streams and a third VC with a packet ready,
+       and a VC of another column buffer streams too. After each link read
+       of the first buffer its VCs were masked for a cycle so that a discard
+       could go ahead. The VC of the other buffer won each masked cycle and
+       moved the round-robin pointer past the third VC, which the pointer
+       never reached again. The link arbiter's grant bound did not hold, and
+       its check restarted in every masked cycle.
+     - high
+     - The link arbiter decides on the unmasked request. A masked pick
+       grants nothing and keeps the arbiter's state, and the cycle after it
+       has no mask. Each bound in cycles is twice the grants it counts
+       (microarchitecture notes, Grant bounds), checked by ``wait_bound_a``,
+       which counts masked cycles too.
+     - Switch and output test ``disc_turn`` (both builds, fails on the old
+       RTL with the VC 3 packet undelivered after 2,000 cycles), ``make
+       formal`` tasks ``link_arb:df_bound`` and ``link_arb:clos_bound``

@@ -1214,8 +1214,9 @@ the table says otherwise, a test runs in both builds on seed 1.
      - VC 0 drains and keeps discarding from one column buffer while VC 1
        streams 9-flit packets from the same buffer and VC 5 from another. A
        VC 3 packet, 400 cycles old, from the discarding buffer must be
-       delivered within 9 * ``NumVcs`` + 64 cycles, the link bound for each
-       of its flits and 64 cycles for the rest of its path.
+       delivered within 9 * ``NumVcs`` + 64 cycles, which allows each of its
+       flits half the link bound with discard turns and 64 cycles for the
+       rest of its path.
    * - ``random``, ``random_stalls``, ``random_sessions``
      - Seeds 1 and 2 (``random``, ``random_stalls``). One to three random
        flows per input with random lengths and gaps, random credit sizes per

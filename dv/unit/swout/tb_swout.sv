@@ -3327,8 +3327,7 @@ module tb_swout #(
   // LINK TURN AFTER A DISCARD
   // VC 0 drains and keeps its column buffer at row 0 discarding, while VC 1 streams from the
   // same buffer and VC 5 from another. Each link read of VC 1 gives that buffer's next cycle
-  // to a discard. VC 3's packet, started from the same buffer, must still be granted within
-  // NumVcs cycles for each of its flits.
+  // to a discard. VC 3's packet, started from the same buffer, must still be delivered.
   task automatic test_disc_turn();
     int out_row;
     int drained;
@@ -3359,8 +3358,8 @@ module tb_swout #(
     wait_cycles(300);
 
     // One packet on VC 3 from the discarding buffer, 400 cycles old so that it wins the
-    // subswitch by age. The link bound lets each of its 9 flits wait NumVcs cycles, and its
-    // start, the pipeline and the zero-load budget add the rest.
+    // subswitch by age. Each of its 9 flits may wait NumVcs cycles, half the link bound with
+    // discard turns, and its start, the pipeline and the zero-load budget add the rest.
     id = inject(late, out_row, 3, MaxPktFlits, 400);
     injected = cyc;
     asked = 0;

@@ -144,20 +144,10 @@ output load.
 
 ## Known issues
 
-Three tests in `dv/tests.list` are marked `xfail`: the switch and output
-test `disc_turn` in both builds and `wdog_neighbor` seed 20 of the dragonfly
-build (both below). None in `dv/accept.list` is. Each issue below gives its
+One test in `dv/tests.list` is marked `xfail`: `wdog_neighbor` seed 20 of
+the dragonfly build (below). None in `dv/accept.list` is. Each issue below gives its
 reason, and the sign-off notes give the runs behind it.
 
-- The output's link arbiter can starve a VC. After each link read of a
-  column buffer that has discards waiting, that buffer's VCs are masked for
-  a cycle so that the discard can go ahead. A VC of another row wins the
-  masked cycle and moves the round-robin pointer past the starved VC, so a
-  VC of the first row that stands behind a streaming VC of its own row can
-  wait without limit. `disc_turn` (VC 0 draining and VC 1 streaming in row
-  0, VC 5 in row 1) shows the VC 3 packet undelivered after 2,000 cycles
-  against a bound of 136. The grant-bound assertions restart their counts
-  when the request drops in the masked cycle, so none fires.
 - Some grant bounds and proved properties have no simulation check. The
   bound of the input buffer's 64-queue scheduler in cycles is not checked
   (only its 63 picks), the output VC claim's count restarts whenever the VC

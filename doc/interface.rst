@@ -514,6 +514,14 @@ The timeout counts from the last flit on the open packet's VC at
 ``f + OPEN_TIMEOUT`` still continues the packet, and a flit in any later cycle
 finds it already cut.
 
+A discard also ends with its session, whether it follows a counted fault or an
+open-packet timeout. The VC starts the next session with no open packet, so
+flits without ``first`` on it are a framing run and a first flit starts a new
+packet.
+
+A flit without ``first`` on a VC with no open packet belongs to no packet. It
+is counted only as framing, whatever its ``poison`` bit.
+
 Packets are delivered in order per input, input VC, output and output VC.
 Packets from one input on different input VCs may leave in the order their
 tails arrived.

@@ -133,13 +133,24 @@ package okr_sb_pkg;
       return 1'b0;
     endfunction
 
+    // A run of flits without first belongs to no packet, so its poison bits count nothing. On a
+    // VC with no open packet it counts once as framing. On a VC that discards after an
+    // open-packet timeout it is dropped uncounted, and a last flit in it ends the discard.
+    function okr_pred_t headerless_run(okr_packet pkt);
+      bit discarding;
+      discarding = vc_discard[pkt.in_port][pkt.in_vc];
+      if (!pkt.no_last) vc_discard[pkt.in_port][pkt.in_vc] = 1'b0;
+      if (discarding) return pred_drop(CauseNone);
+      return pred_drop(CauseFraming);
+    endfunction
+
     // Registers a packet that will be sent, with its fault already set.
     function void commit(okr_packet pkt);
       case (pkt.fault)
         FaultPoison: pkt.pred = pred_drop(CausePoison);
         FaultOverlength: pkt.pred = pred_drop(CauseOverlength);
         FaultTruncation: pkt.pred = pred_drop(CauseTruncation);
-        FaultFraming: pkt.pred = pred_drop(CauseFraming);
+        FaultFraming: pkt.pred = headerless_run(pkt);
         FaultOverrun: pkt.pred = pred_drop(CauseOverrun);
         FaultHdrCheck, FaultBadVc, FaultDestRange, FaultUnknownDest, FaultBadTurn, FaultRouteVc:
         pkt.pred = predict(pkt.in_port, pkt.in_vc, pkt.wire_header());
@@ -147,6 +158,12 @@ package okr_sb_pkg;
       endcase
       if (pkt.pred.fate == FateUnknown) begin
         dv_error($sformatf("testbench built a packet of unknown fate: %s", pkt.describe()));
+      end
+      if ((pkt.poison_flits != '0 || pkt.no_last) && pkt.fault != FaultFraming) begin
+        dv_error($sformatf(
+                 "testbench: poison or a missing last flit set outside a run without first, which the model does not predict: %s",
+                 pkt.describe()
+                 ));
       end
       if (pkt.pred.fate == FateDeliver) begin
         pkt.may_drain = 1'b1;
@@ -222,11 +239,11 @@ package okr_sb_pkg;
       if (pkt.nflits > 1) vc_discard[pkt.in_port][pkt.in_vc] = 1'b0;
     endfunction
 
-    // A packet whose tail was lost in the link stays open until its VC has been idle for
-    // OPEN_TIMEOUT cycles. It then counts as truncation with the flits that arrived, and its VC
-    // discards up to the next last flit or first flit.
+    // A packet whose tail was lost in the link, or never sent, stays open until its VC has been
+    // idle for OPEN_TIMEOUT cycles. It then counts as truncation with the flits that arrived, and
+    // its VC discards up to the next last flit or first flit.
     function void rx_open_timeout(okr_packet pkt);
-      if (pkt.fault != FaultNone)
+      if (pkt.fault != FaultNone && pkt.fault != FaultTruncation)
         dv_error($sformatf("testbench: open-packet timeout of a packet with a fault of its own, which the model does not predict: %s",
                            pkt.describe()));
       expect_counts.unaccount(pkt, cfg.ports);
@@ -237,7 +254,9 @@ package okr_sb_pkg;
       vc_discard[pkt.in_port][pkt.in_vc] = 1'b1;
     endfunction
 
-    // The end of a session closes every VC of the port's rx
+    // The end of a session closes every VC of the port's rx. A discard ends with it, whether it
+    // follows a counted fault or an open-packet timeout, so flits without first in the next
+    // session are a framing run.
     function void rx_session_end(int unsigned port);
       for (int v = 0; v < NumVcs; v++) vc_discard[port][v] = 1'b0;
     endfunction

@@ -575,6 +575,8 @@ package okr_tlm_pkg;
     bit                    hdr_lost;  // its header was lost inside the link before the rx
     bit                    hdr_lost_discard;  // and the rx was discarding on its VC then
     bit                    tx_lost;  // a flit lost inside the link after the tx sent it
+    bit             [15:0] poison_flits;  // flits of a run without first sent with poison set
+    bit                    no_last;  // a run without first whose final flit goes without last
 
     function new(int unsigned id_value);
       id = id_value;
@@ -593,6 +595,8 @@ package okr_tlm_pkg;
       hdr_lost = 1'b0;
       hdr_lost_discard = 1'b0;
       tx_lost = 1'b0;
+      poison_flits = '0;
+      no_last = 1'b0;
       tail_cycle = 0;
       out_cycle = 0;
     endfunction
@@ -630,8 +634,8 @@ package okr_tlm_pkg;
       flit.valid = 1'b1;
       flit.vc = 3'(in_vc);
       flit.first = (index == 0) && (fault != FaultFraming);
-      flit.last = (index == nflits - 1) && (fault != FaultTruncation);
-      flit.poison = (fault == FaultPoison) && (index == fault_pos);
+      flit.last = (index == nflits - 1) && (fault != FaultTruncation) && !no_last;
+      flit.poison = ((fault == FaultPoison) && (index == fault_pos)) || poison_flits[index];
       flit.data = payload(index);
       return flit;
     endfunction

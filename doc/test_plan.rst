@@ -256,6 +256,20 @@ on seed 1.
      - A packet's tail reaches the pins in the first cycle with ``link_up_i``
        low. It is ignored, the packet counts once as link down, and its VC
        carries a new packet in the next session.
+   * - ``session_discard``
+     - radix 4 only, seeds 1 to 3
+     - Nine rounds at a random port and VC, with traffic at the other ports.
+       A bad packet sets the VC discarding, and the link goes down 1 to 40
+       cycles later, before the discard has ended. The bad packet is a header
+       check fault or a poisoned payload flit whose rest the upstream holds, or
+       a packet without its tail left past the open-packet timeout, after which
+       1 to 5 more flits without ``first`` or ``last`` may arrive uncounted. In
+       the next session 1 to 5 flits without ``first``, at least one of them
+       poisoned, must count once as framing and never as poison, and the good
+       packets that follow on the VC and on the port's other VCs must be
+       delivered. Each round also sends such a poisoned run on a closed VC in
+       mid-session, which counts the same way. Every cause counter of the port
+       is checked against the model after each step.
    * - ``reset``
      - radix 4 (dragonfly seeds 1 and 2, Clos seed 1) and 16
      - Router reset 500 to 3,000 cycles into random traffic, with the link

@@ -6008,6 +6008,245 @@ module tb_router #(
       drain_and_check();
     endtask
 
+    // DISCARD ACROSS A SESSION END
+    // A VC discards the rest of a bad packet, either one with a counted fault that a link-down
+    // cuts or one cut by the open-packet timeout, and the session ends while it does. In the
+    // next session the VC has no open packet, so flits without first on it are one framing run
+    // whatever their poison bits, and a first flit starts a new packet. A poisoned run without
+    // first on a closed VC of the same session counts as framing only, too.
+    typedef enum int {
+      DiscardHeaderCheck,
+      DiscardTimeout,
+      DiscardPoison
+    } discard_e;
+
+    localparam int unsigned DiscardRounds = 9;
+
+    // A run of 1 to 5 flits without first, with poison set on at least one of them
+    function okr_packet run_without_first(int unsigned port, int unsigned vc, bit no_last);
+      okr_packet run;
+      run = vc_packet(port, vc, other_port(port), MaxPktFlits);
+      run.fault = FaultFraming;
+      run.nflits = rng.range(1, 5);
+      run.no_last = no_last;
+      do run.poison_flits = 16'(rng.below(1 << run.nflits)); while (run.poison_flits == '0);
+      return run;
+    endfunction
+
+    // Every cause counter of the port against the model, named by the step just taken
+    task check_port_causes(int unsigned port, string what);
+      bit [31:0] data;
+      for (int c = 1; c < NumCauses; c++) begin
+        apb_read(port_addr(port, OffCountCause + 4 * c), data);
+        if (data != sb.expect_counts.cause[port][c]) begin
+          dv_error($sformatf(
+                   "%s: port %0d COUNT_CAUSE[%0d] (%s) is %0d, the model expects %0d",
+                   what,
+                   port,
+                   c,
+                   cause_e'(c),
+                   data,
+                   sb.expect_counts.cause[port][c]
+                   ));
+        end
+      end
+    endtask
+
+    task wait_rx_idle(int unsigned port, string what);
+      int unsigned waited;
+      waited = 0;
+      while (!rx_agents[port].idle() && waited < 3000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!rx_agents[port].idle())
+        dv_error($sformatf("testbench: %s, rx %0d did not send its packets", what, port));
+    endtask
+
+    task test_session_discard();
+      build_env(1'b0);
+      reset_router();
+      configure_router();
+      bring_up();
+      clean_test = 1'b0;
+      for (int round = 0; round < int'(DiscardRounds); round++) begin
+        discard_e kind;
+        int unsigned victim;
+        int unsigned legal[$];
+        int unsigned vc;
+        int unsigned len;
+        int unsigned flits_in;
+        int unsigned late_flits;
+        int unsigned waited;
+        int unsigned count;
+        cause_e bad_cause;
+        okr_packet bad;
+        okr_packet run;
+        okr_packet side;
+        string what;
+        kind   = discard_e'(round % 3);
+        victim = rng.below(NumPorts);
+        legal.delete();
+        for (int v = 0; v < NumVcs; v++) if (cfg.in_vc_legal(victim, v)) legal.push_back(v);
+        shuffle(legal);
+        vc = legal[0];
+        what = $sformatf("round %0d (%s, port %0d vc %0d)", round, kind.name(), victim, vc);
+        traffic_stop = 1'b0;
+        fork
+          other_traffic(victim, 1'b0);
+        join_none
+
+        // Poisoned run without first on a closed VC, ended by a good packet
+        side = run_without_first(victim, legal[legal.size()-1], rng.chance(50));
+        send(side);
+        send_and_wait(vc_packet(victim, side.in_vc, other_port(victim), random_length()));
+        check_port_causes(victim, $sformatf(
+                          "%s, after a run of %0d flits without first on vc %0d, poison %b",
+                          what,
+                          side.nflits,
+                          side.in_vc,
+                          side.poison_flits
+                          ));
+
+        // Good packets on the VC, then the bad packet
+        count = rng.below(3);
+        for (int n = 0; n < int'(count); n++) begin
+          send(vc_packet(victim, vc, other_port(victim), random_length()));
+        end
+        wait_rx_idle(victim, what);
+        len = rng.range(kind == DiscardPoison ? 3 : 2, MaxPktFlits);
+        bad = vc_packet(victim, vc, other_port(victim), len);
+        late_flits = 0;
+        if (kind == DiscardTimeout) begin
+          flits_in   = rng.range(1, len - 1);
+          bad.fault  = FaultTruncation;
+          bad.nflits = flits_in;
+          send(bad);
+          wait_sent(bad, 3000, what);
+          while (cycle < rx_agents[victim].tail_cycle[vc] + OpenTimeoutWait) @(posedge clk);
+          sb.rx_open_timeout(bad);
+          rx_agents[victim].tail_missing[vc] = null;
+
+          // In some rounds more flits without first come while the VC discards, with no last
+          if (rng.chance(50)) begin
+            okr_packet late;
+            late = run_without_first(victim, vc, 1'b1);
+            late_flits = late.nflits;
+            send(late);
+            wait_sent(late, 3000, what);
+            if (late.pred.cause != CauseNone)
+              dv_error($sformatf(
+                       "%s: model counts a run without first on a discarding VC as %s",
+                       what,
+                       late.pred.cause.name()
+                       ));
+          end
+        end else begin
+          // The upstream holds the flit after flits_in, so the link-down cuts the packet there
+          if (kind == DiscardHeaderCheck) begin
+            flits_in = rng.range(1, len - 1);
+            bad.fault = FaultHdrCheck;
+            bad.check_flip = 8'(rng.range(1, 255));
+          end else begin
+            flits_in = rng.range(2, len - 1);
+            bad.fault = FaultPoison;
+            bad.fault_pos = rng.range(1, flits_in - 1);
+          end
+          rx_agents[victim].hold_position[vc] = flits_in;
+          rx_agents[victim].hold_cycles[vc]   = 1_000_000;
+          send(bad);
+          waited = 0;
+          while (!(rx_agents[victim].active[vc] == bad && rx_agents[victim].position[vc] == flits_in) &&
+                 waited < 3000) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (waited == 3000)
+            dv_error($sformatf(
+                     "testbench: %s, flit %0d of the bad packet never held", what, flits_in));
+        end
+
+        // Link-down with the VC discarding
+        wait_cycles(rng.range(1, 40));
+        rx_agents[victim].want_up = 1'b0;
+        waited = 0;
+        while (link_up[victim] && waited < 100) begin
+          @(posedge clk);
+          waited++;
+        end
+        rx_agents[victim].hold_position[vc] = 0;
+        case (kind)
+          DiscardHeaderCheck: bad_cause = CauseHdrCheck;
+          DiscardTimeout: bad_cause = CauseTruncation;
+          default: bad_cause = CausePoison;
+        endcase
+        if (bad.pred.fate != FateDrop || bad.pred.cause != bad_cause || bad.rx_flits() != flits_in)
+          dv_error($sformatf(
+                   "%s: model settles the bad packet as %s with %0d flits, sent %0d",
+                   what,
+                   fate_name(
+                       bad.pred
+                   ),
+                   bad.rx_flits(),
+                   flits_in
+                   ));
+        wait_cycles(8);
+        check_port_causes(
+            victim, $sformatf(
+            "%s, after the link-down that ended the discard of %s", what, bad.describe()));
+        wait_cycles(rng.range(5, 60));
+        rx_agents[victim].want_up = 1'b1;
+        wait_link(victim, 3000);
+
+        // Next session: a run without first on the VC, then good packets on it and the others
+        run = run_without_first(victim, vc, rng.chance(50));
+        send(run);
+        if (run.pred.cause != CauseFraming)
+          dv_error($sformatf(
+                   "%s: model counts the run without first in the next session as %s",
+                   what,
+                   run.pred.cause.name()
+                   ));
+        count = rng.range(1, 3);
+        for (int n = 0; n < int'(count); n++) begin
+          send(vc_packet(victim, vc, other_port(victim), random_length()));
+        end
+        for (int i = 1; i < legal.size(); i++) begin
+          count = rng.below(3);
+          for (int n = 0; n < int'(count); n++) begin
+            send(vc_packet(victim, legal[i], other_port(victim), random_length()));
+          end
+        end
+        wait_rx_idle(victim, what);
+        traffic_stop = 1'b1;
+        wait_quiet();
+        check_port_causes(victim, $sformatf(
+                          "%s, after a run of %0d flits without first (poison %b, last %0d) in the next session",
+                          what,
+                          run.nflits,
+                          run.poison_flits,
+                          !run.no_last
+                          ));
+        metrics.push_back($sformatf(
+                          "METRIC %s session_discard round=%0d case=%s port=%0d vc=%0d bad_flits=%0d late_flits=%0d run_flits=%0d run_poison=%b run_last=%0d framing=%0d poison=%0d",
+                          cfg.name(),
+                          round,
+                          kind.name(),
+                          victim,
+                          vc,
+                          flits_in,
+                          late_flits,
+                          run.nflits,
+                          run.poison_flits,
+                          !run.no_last,
+                          sb.expect_counts.cause[victim][CauseFraming],
+                          sb.expect_counts.cause[victim][CausePoison]
+                          ));
+      end
+      check_no_tx_loss();
+      drain_and_check();
+    endtask
+
     // REQUESTS THAT MEET IN ONE CYCLE
     // A bad header is sent at each offset in turn against a write started at a fixed time, so
     // that its count lands before, in and after the cycle of the write. Then a steady stream of
@@ -6316,6 +6555,7 @@ module tb_router #(
       "port_reset": tests.test_port_reset();
       "ready_gate": tests.test_ready_gate();
       "tail_lost": tests.test_tail_lost();
+      "session_discard": tests.test_session_discard();
       "excess_credit": tests.test_excess_credit();
       "commit_race": tests.test_commit_race(1'b0);
       "commit_rewrite": tests.test_commit_race(1'b1);

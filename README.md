@@ -218,11 +218,6 @@ reason, and the sign-off notes give the runs behind it.
 - The lowest safe `WDOG_TIMEOUT` against this router as a neighbor (150
   cycles) rests on an upstream that sends each flit of a VC within 8 cycles
   of the one before, and is not a proven bound (sign-off notes, Test runs).
-- The interface notes do not say whether a VC that discards to the last
-  flit of a bad packet stays in that state across the end of a session, nor
-  which cause counts poison on a flit that arrives without its header. The
-  model clears the state at the end of a session and does not predict the
-  second case, and no test sends either.
 - `bad_neighbor` does not report how many good packets were cut at the tx
   pins by its injected link-downs, which the interface notes require to be
   dropped. At least 66 (dragonfly) and 39 (Clos) were, by the flits shown at

@@ -205,6 +205,12 @@ reason, and the sign-off notes give the runs behind it.
   `link_up_timeout`. A VC with a packet waiting at link-up drains only if the
   downstream's first return comes more than `WDOG_TIMEOUT` cycles after
   link-up, a stated limit.
+- The router testbench's model knows that a VC is discarding only after an
+  open-packet timeout. Flits without `first` sent on a VC whose open packet
+  already counted a fault, before that packet's last flit, would be predicted
+  as framing, although the interface notes drop them uncounted. No test sends
+  them outside a packet, and `session_discard` starts its discards only from
+  a header check, payload poison or the open-packet timeout.
 - The lowest safe `WDOG_TIMEOUT` against this router as a neighbor (150
   cycles) rests on an upstream that sends each flit of a VC within 8 cycles
   of the one before, and is not a proven bound (sign-off notes, Test runs).

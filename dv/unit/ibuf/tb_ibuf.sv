@@ -425,7 +425,7 @@ module tb_ibuf #(
   // MONITOR
   sample_t sample;
   bit      trace = 1'b0;
-  longint  pin_credits[NumVcs];  // credits seen at rx_credit_o since reset
+  longint  pin_credits  [NumVcs];  // credits seen at rx_credit_o since reset
 
   function automatic void print_trace();
     string line;
@@ -564,18 +564,18 @@ module tb_ibuf #(
   // are full.
   localparam int YieldOccupancy = 3 * Slots / 4;
 
-  bit     bus_watch = 1'b0;
-  longint bus_sent       [MaxCols] [NumVcs];
-  longint bus_back_old   [MaxCols] [NumVcs];
-  longint bus_back_recent[MaxCols] [NumVcs] [$];
-  int     bus_pending    [MaxCols] [NumVcs];  // released flits not yet on the row bus
-  bit     bus_open       [MaxCols] [NumVcs];
-  int     bus_col;
-  int     bus_vc;
-  int     bus_overlap;  // cycles with released flits in two or more queues
-  int     bus_left_dry;  // packets left while their queue had no row credit
-  int     bus_gaps_dry;  // cycles without a flit of an open packet whose queue had no credit
-  int     bus_flits;
+  bit bus_watch = 1'b0;
+  longint bus_sent[MaxCols][NumVcs];
+  longint bus_back_old[MaxCols][NumVcs];
+  longint bus_back_recent[MaxCols][NumVcs][$];
+  int bus_pending[MaxCols][NumVcs];  // released flits not yet on the row bus
+  bit bus_open[MaxCols][NumVcs];
+  int bus_col;
+  int bus_vc;
+  int bus_overlap;  // cycles with released flits in two or more queues
+  int bus_left_dry;  // packets left while their queue had no row credit
+  int bus_gaps_dry;  // cycles without a flit of an open packet whose queue had no credit
+  int bus_flits;
 
   function automatic void bus_clear();
     for (int c = 0; c < MaxCols; c++) begin
@@ -621,16 +621,20 @@ module tb_ibuf #(
         int vc;
         col = int'(row.side.out_col);
         vc  = int'(row.side.out_vc);
-        if (bus_col >= 0 && bus_open[bus_col][bus_vc] &&
-            (col != bus_col || vc != bus_vc)) begin
+        if (bus_col >= 0 && bus_open[bus_col][bus_vc] && (col != bus_col || vc != bus_vc)) begin
           if (bus_credit(bus_col, bus_vc))
             model.error($sformatf(
                         "row bus left an open packet of queue vc %0d col %0d for queue vc %0d col %0d while it had a row credit",
-                        bus_vc, bus_col, vc, col));
+                        bus_vc,
+                        bus_col,
+                        vc,
+                        col
+                        ));
           else bus_left_dry++;
         end
         if (row.side.first && bus_open[col][vc])
-          model.error($sformatf("row bus: header on queue vc %0d col %0d with a packet open", vc, col));
+          model.error($sformatf(
+                      "row bus: header on queue vc %0d col %0d with a packet open", vc, col));
         bus_sent[col][vc]++;
         bus_pending[col][vc]--;
         bus_open[col][vc] = !row.side.last;
@@ -641,7 +645,9 @@ module tb_ibuf #(
         if (bus_credit(bus_col, bus_vc) && int'(occupancy) < YieldOccupancy)
           model.error($sformatf(
                       "row bus idle in an open packet of queue vc %0d col %0d that had a row credit",
-                      bus_vc, bus_col));
+                      bus_vc,
+                      bus_col
+                      ));
         else bus_gaps_dry++;
       end
 
@@ -649,7 +655,7 @@ module tb_ibuf #(
       if (rel.valid) bus_pending[rel.desc.out_col][rel.desc.out_vc] += int'(rel.desc.len);
       busy_queues = 0;
       for (int c = 0; c < int'(NumCols); c++)
-        for (int v = 0; v < NumVcs; v++) if (bus_pending[c][v] > 0) busy_queues++;
+      for (int v = 0; v < NumVcs; v++) if (bus_pending[c][v] > 0) busy_queues++;
       if (busy_queues >= 2) bus_overlap++;
     end
   end
@@ -1623,7 +1629,7 @@ module tb_ibuf #(
     credits_before = pin_credits;
 
     // A bad header check and its first payload flit, then an overrun header of three flits
-    strict_order = 1'b1;
+    strict_order   = 1'b1;
     enqueue_rogue(a, DestBase, 6, .sent(2), .bad_check(1'b1));
     enqueue_rogue(a, DestBase + 1, 3);
 
@@ -1635,11 +1641,10 @@ module tb_ibuf #(
     expect_only(CauseHdrCheck, 1, CausePoison, 1, CauseOverrun, 2);
     model.check_counts("overrun_discard overruns");
     if (model.total_used() != held)
-      model.error($sformatf(
-                  "overrun_discard: %0d slots held after the overruns, %0d before",
-                  model.total_used(),
-                  held
-                  ));
+      model.error(
+          $sformatf(
+          "overrun_discard: %0d slots held after the overruns, %0d before", model.total_used(), held
+          ));
     for (int v = 0; v < NumVcs; v++) begin
       if (pin_credits[v] != credits_before[v])
         model.error($sformatf(
@@ -1649,7 +1654,8 @@ module tb_ibuf #(
                     ));
     end
     if (up_used[a] != Reserve)
-      model.error($sformatf("overrun_discard: upstream holds %0d credits of VC %0d", up_used[a], a));
+      model.error($sformatf("overrun_discard: upstream holds %0d credits of VC %0d", up_used[a], a
+                  ));
     check_upstream("overrun_discard overruns");
 
     // The other VC goes on through column 1 while column 0 stays stalled
@@ -2165,17 +2171,17 @@ module tb_ibuf #(
     bus_watch = 1'b1;
 
     // Backlog in both queues, then row credits to spare
-    row_hold = 1'b1;
+    row_hold  = 1'b1;
     two_flows(a, b, 8);
     waited = 0;
     while ((queued_flits() != 0 || model.released_pkts < 16) && waited++ < 2000) @(posedge clk);
     row_hold = 1'b0;
     wait_quiet(3000, "packet_sched ample");
     overlap_ample = bus_overlap;
-    flits_ample = bus_flits;
+    flits_ample   = bus_flits;
     if (bus_overlap < 100)
-      model.error($sformatf("packet_sched ample: only %0d cycles with two queues released",
-                            bus_overlap));
+      model.error($sformatf(
+                  "packet_sched ample: only %0d cycles with two queues released", bus_overlap));
 
     // Column 0 contested. Ten pairs kept both queues released for as few as 96 cycles on some
     // seeds, below the floor of 100, so fourteen are sent.
@@ -2186,12 +2192,19 @@ module tb_ibuf #(
     if (bus_left_dry == 0)
       model.error("packet_sched contested: the scheduler never left a queue without row credit");
     if (bus_overlap - overlap_ample < 100)
-      model.error($sformatf("packet_sched contested: only %0d cycles with two queues released",
-                            bus_overlap - overlap_ample));
+      model.error($sformatf(
+                  "packet_sched contested: only %0d cycles with two queues released",
+                  bus_overlap - overlap_ample
+                  ));
     metrics.push_back($sformatf(
                       "METRIC packet_sched flits=%0d ample_flits=%0d ample_overlap=%0d contested_overlap=%0d left_dry=%0d gaps_dry=%0d",
-                      bus_flits, flits_ample, overlap_ample, bus_overlap - overlap_ample, bus_left_dry,
-                      bus_gaps_dry));
+                      bus_flits,
+                      flits_ample,
+                      overlap_ample,
+                      bus_overlap - overlap_ample,
+                      bus_left_dry,
+                      bus_gaps_dry
+                      ));
     bus_watch = 1'b0;
     expect_released(44);
     expect_only();
@@ -2483,12 +2496,12 @@ module tb_ibuf #(
   } ready_sample_t;
 
   bit            ready_watch_on = 1'b0;
-  ready_sample_t ready_samples  [$];
+  ready_sample_t ready_samples         [$];
 
   always @(negedge clk) begin
     if (rst_n && running && ready_watch_on)
-      ready_samples.push_back(ready_sample_t'{cyc: cyc, busy: tx_busy, ready: ready,
-                                              port_reset: cfg.port_reset});
+      ready_samples.push_back(ready_sample_t
+'{cyc: cyc, busy: tx_busy, ready: ready, port_reset: cfg.port_reset});
   end
 
   task automatic test_ready_after_discard();
@@ -2533,9 +2546,9 @@ module tb_ibuf #(
       ready_watch_on = 1'b0;
 
       // The cycles at the unit's pins
-      clear_at  = -1;
-      fall_at   = -1;
-      rise_at   = -1;
+      clear_at = -1;
+      fall_at = -1;
+      rise_at = -1;
       busy_seen = 1'b0;
       foreach (ready_samples[i]) begin
         ready_sample_t s;
@@ -2546,8 +2559,12 @@ module tb_ibuf #(
         if (fall_at >= 0 && s.cyc > fall_at && s.ready && rise_at < 0) rise_at = s.cyc;
       end
       if (clear_at < 0 || fall_at < 0 || fall_at <= clear_at) begin
-        model.error($sformatf("testbench: round %0d, port reset clear in cycle %0d and discard flag fall in cycle %0d",
-                              round, clear_at, fall_at));
+        model.error($sformatf(
+                    "testbench: round %0d, port reset clear in cycle %0d and discard flag fall in cycle %0d",
+                    round,
+                    clear_at,
+                    fall_at
+                    ));
         continue;
       end
       foreach (ready_samples[i]) begin
@@ -2555,19 +2572,36 @@ module tb_ibuf #(
         s = ready_samples[i];
         if (s.cyc <= ready_samples[0].cyc + 1) continue;
         if (s.cyc <= fall_at && s.ready)
-          model.error($sformatf("round %0d: ready_o high in cycle %0d, before the cycle after the tx discard flag fell in cycle %0d",
-                                round, s.cyc, fall_at));
+          model.error($sformatf(
+                      "round %0d: ready_o high in cycle %0d, before the cycle after the tx discard flag fell in cycle %0d",
+                      round,
+                      s.cyc,
+                      fall_at
+                      ));
         if (s.cyc > fall_at && !s.ready)
-          model.error($sformatf("round %0d: ready_o low in cycle %0d, %0d cycles after the tx discard flag fell in cycle %0d",
-                                round, s.cyc, s.cyc - fall_at, fall_at));
+          model.error($sformatf(
+                      "round %0d: ready_o low in cycle %0d, %0d cycles after the tx discard flag fell in cycle %0d",
+                      round,
+                      s.cyc,
+                      s.cyc - fall_at,
+                      fall_at
+                      ));
       end
       if (round == 12 && held == 0) model.error("testbench: no packet held behind the column");
       if (model.total_used() != held)
-        model.error($sformatf("round %0d: buffer holds %0d slots when ready_o rises, expected %0d",
-                              round, model.total_used(), held));
+        model.error($sformatf(
+                    "round %0d: buffer holds %0d slots when ready_o rises, expected %0d",
+                    round,
+                    model.total_used(),
+                    held
+                    ));
       metrics.push_back($sformatf(
                         "METRIC ready_after_discard round=%0d clear_to_fall=%0d fall_to_rise=%0d held=%0d",
-                        round, fall_at - clear_at, rise_at - fall_at, held));
+                        round,
+                        fall_at - clear_at,
+                        rise_at - fall_at,
+                        held
+                        ));
 
       // A session follows
       row_block[0] = 1'b0;
@@ -2601,40 +2635,40 @@ module tb_ibuf #(
     if (crc8({56'h0, 72'h313233343536373839}, 72) != 8'hF4)
       model.error("testbench: CRC-8 check value of 123456789 is not 0xF4");
     case (test_name)
-      "hdr_check":        test_hdr_check();
-      "poison":           test_poison();
-      "overlength":       test_overlength();
-      "truncation":       test_truncation();
-      "open_timeout":     test_open_timeout();
-      "bad_vc":           test_bad_vc();
-      "dest_range":       test_dest_range();
-      "framing":          test_framing();
-      "route_faults":     test_route_faults();
-      "priority":         test_priority();
-      "route_precedence": test_route_precedence();
-      "link_down":        test_link_down();
-      "port_reset":       test_port_reset();
-      "link_down_closed": test_link_down_closed();
-      "random_sessions":  test_random(1'b1);
-      "reservation":      test_reservation();
-      "leak":             test_leak();
-      "leak_open":        test_leak_open();
-      "trunc_release":    test_trunc_release();
-      "err_records":      test_err_records();
-      "random_records":   test_random(1'b0, 1'b1);
-      "hazards":          test_hazards();
-      "latency":          test_latency();
-      "reset_mid":        test_reset_mid();
-      "advertise":        test_advertise();
-      "start_free":       test_start_free();
-      "discard_faults":   test_discard_faults();
-      "overrun_open":     test_overrun_open();
-      "overrun_discard":  test_overrun_discard();
-      "random":           test_random(1'b0);
-      "open_long":        test_open_long();
-      "packet_sched":     test_packet_sched();
+      "hdr_check":           test_hdr_check();
+      "poison":              test_poison();
+      "overlength":          test_overlength();
+      "truncation":          test_truncation();
+      "open_timeout":        test_open_timeout();
+      "bad_vc":              test_bad_vc();
+      "dest_range":          test_dest_range();
+      "framing":             test_framing();
+      "route_faults":        test_route_faults();
+      "priority":            test_priority();
+      "route_precedence":    test_route_precedence();
+      "link_down":           test_link_down();
+      "port_reset":          test_port_reset();
+      "link_down_closed":    test_link_down_closed();
+      "random_sessions":     test_random(1'b1);
+      "reservation":         test_reservation();
+      "leak":                test_leak();
+      "leak_open":           test_leak_open();
+      "trunc_release":       test_trunc_release();
+      "err_records":         test_err_records();
+      "random_records":      test_random(1'b0, 1'b1);
+      "hazards":             test_hazards();
+      "latency":             test_latency();
+      "reset_mid":           test_reset_mid();
+      "advertise":           test_advertise();
+      "start_free":          test_start_free();
+      "discard_faults":      test_discard_faults();
+      "overrun_open":        test_overrun_open();
+      "overrun_discard":     test_overrun_discard();
+      "random":              test_random(1'b0);
+      "open_long":           test_open_long();
+      "packet_sched":        test_packet_sched();
       "ready_after_discard": test_ready_after_discard();
-      default:            model.error($sformatf("unknown test %s", test_name));
+      default:               model.error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
   end

@@ -1184,31 +1184,14 @@ module tb_route #(
         use_input(roles[k]);
         gcfg.clos_level = level[1:0];
         for (int t = 0; t < NumPorts; t++)
-        issue(
-              make_req(compose('h12, 1, t, int'(rnd())), below(8), below(4), below(2), below(2)));
+        issue(make_req(compose('h12, 1, t, int'(rnd())), below(8), below(4), below(2), below(2)));
         for (int s = 0; s < 4; s++)
-        issue(
-              make_req(
-                  compose('h12, s, below(64), int'(rnd())), below(8), below(4), below(2), below(2))
-              );
+        issue(make_req(
+              compose('h12, s, below(64), int'(rnd())), below(8), below(4), below(2), below(2)));
         for (int g = 0; g < 24; g++)
-        issue(
-              make_req(
-                  compose(
-                      g, below(4), below(64), int'(rnd())
-                  ),
-                  below(
-                      8
-                  ),
-                  below(
-                      4
-                  ),
-                  below(
-                      2
-                  ),
-                  below(
-                      2))
-              );
+        issue(make_req(
+              compose(g, below(4), below(64), int'(rnd())), below(8), below(4), below(2), below(2)
+              ));
       end
     end
     drain();
@@ -1786,8 +1769,7 @@ module tb_route #(
       end
       for (int n = 0; n < 100; n++) begin
         mclass = below(2);
-        issue(
-              make_req(random_dest(), legal_vc(mclass), below(4), mclass, below(3) == 0));
+        issue(make_req(random_dest(), legal_vc(mclass), below(4), mclass, below(3) == 0));
         if (below(3) == 0) wait_cycles(below(3));
         if (below(50) == 0 && cyc > last_commit + 20) begin
           commit();

@@ -235,23 +235,23 @@ module tb_swout #(
     bit     link_up;
   } busy_sample_t;
 
-  int                     col_tag_id        [NumRows] [NumRows] [NumVcs] [$];
-  int                     col_tag_index     [NumRows] [NumRows] [NumVcs] [$];
-  int                     exit_watch = -1;
-  col_exit_t              exit_log          [$];
-  busy_sample_t           busy_log          [$];
+  int           col_tag_id      [NumRows] [NumRows][NumVcs][$];
+  int           col_tag_index   [NumRows] [NumRows][NumVcs][$];
+  int           exit_watch = -1;
+  col_exit_t    exit_log        [      $];
+  busy_sample_t busy_log        [      $];
 
   // COLUMN BUFFER RESIDENCE
   // Flits of one column buffer VC are timed from the column channel to their column credit.
   // Flits already held at the start are skipped, because the buffer is first in, first out.
-  bit                     watch_on = 1'b0;
-  int                     watch_row;
-  int                     watch_out;
-  int                     watch_vc;
-  int                     watch_skip;
-  int                     watch_count;
-  longint                 watch_worst;
-  longint                 watch_q           [      $];
+  bit           watch_on = 1'b0;
+  int           watch_row;
+  int           watch_out;
+  int           watch_vc;
+  int           watch_skip;
+  int           watch_count;
+  longint       watch_worst;
+  longint       watch_q         [      $];
 
   function automatic void watch_start(int row, int out_row, int vc);
     watch_row = row;
@@ -676,11 +676,12 @@ module tb_swout #(
             model.on_col_credit(r, o, int'(col_credit_out[o][r].vc));
             if (col_tag_id[r][o][col_credit_out[o][r].vc].size() != 0) begin
               if (o == exit_watch)
-                exit_log.push_back(col_exit_t'{
-                    cyc: cyc,
-                    id: col_tag_id[r][o][col_credit_out[o][r].vc][0],
-                    index: col_tag_index[r][o][col_credit_out[o][r].vc][0]
-                });
+                exit_log.push_back(col_exit_t
+'{
+                                       cyc: cyc,
+                                       id: col_tag_id[r][o][col_credit_out[o][r].vc][0],
+                                       index: col_tag_index[r][o][col_credit_out[o][r].vc][0]
+                                   });
               void'(col_tag_id[r][o][col_credit_out[o][r].vc].pop_front());
               void'(col_tag_index[r][o][col_credit_out[o][r].vc].pop_front());
             end
@@ -735,12 +736,13 @@ module tb_swout #(
       drain_prev[o] = drain[o];
     end
     if (exit_watch >= 0)
-      busy_log.push_back(busy_sample_t'{
-          cyc: cyc,
-          busy: tx_busy[exit_watch],
-          port_reset: cfg[exit_watch].port_reset,
-          link_up: link_up[exit_watch]
-      });
+      busy_log.push_back(busy_sample_t
+'{
+                             cyc: cyc,
+                             busy: tx_busy[exit_watch],
+                             port_reset: cfg[exit_watch].port_reset,
+                             link_up: link_up[exit_watch]
+                         });
     if (trace) print_trace();
   endfunction
 
@@ -2416,12 +2418,12 @@ module tb_swout #(
     links_up();
     cleared_inside = 0;
     for (int round = 0; round < int'(DiscardTailRounds); round++) begin
-      int     ids       [$];
+      int     ids         [$];
       int     late;
       int     discarded;
-      longint first_exit[int];
-      longint last_exit [int];
-      int     exits     [int];
+      longint first_exit  [int];
+      longint last_exit   [int];
+      int     exits       [int];
       longint clear_at;
       longint last_tail;
       longint quiet_from;
@@ -2481,8 +2483,13 @@ module tb_swout #(
           first_exit[id] = exit_log[i].cyc;
         end
         if (exit_log[i].index != exits[id])
-          model.error($sformatf("%s: packet %0d left its column buffer with flit %0d after %0d flits",
-                                where, id, exit_log[i].index, exits[id]));
+          model.error($sformatf(
+                      "%s: packet %0d left its column buffer with flit %0d after %0d flits",
+                      where,
+                      id,
+                      exit_log[i].index,
+                      exits[id]
+                      ));
         exits[id]++;
         last_exit[id] = exit_log[i].cyc;
       end
@@ -2490,18 +2497,31 @@ module tb_swout #(
       discarded = 0;
       foreach (exits[id]) begin
         if (id == late)
-          model.error($sformatf("%s: packet %0d, which reached the output after the clear, was discarded",
-                                where, id));
+          model.error(
+              $sformatf(
+              "%s: packet %0d, which reached the output after the clear, was discarded", where, id
+              ));
         if (exits[id] != model.pkts[id].len)
-          model.error($sformatf("%s: discard of packet %0d stopped after %0d of %0d flits",
-                                where, id, exits[id], model.pkts[id].len));
+          model.error($sformatf(
+                      "%s: discard of packet %0d stopped after %0d of %0d flits",
+                      where,
+                      id,
+                      exits[id],
+                      model.pkts[id].len
+                      ));
         if (last_exit[id] > last_tail) last_tail = last_exit[id];
         discarded++;
       end
       if (discarded == 0) model.error($sformatf("%s: nothing was discarded in port reset", where));
       if (model.count_of(out_row, CauseTxPortReset) - counted_before != discarded)
-        model.error($sformatf("%s: %0d packets discarded, COUNT_CAUSE[17] rose by %0d", where,
-                              discarded, model.count_of(out_row, CauseTxPortReset) - counted_before));
+        model.error($sformatf(
+                    "%s: %0d packets discarded, COUNT_CAUSE[17] rose by %0d",
+                    where,
+                    discarded,
+                    model.count_of(
+                        out_row, CauseTxPortReset
+                    ) - counted_before
+                    ));
 
       // The discard flag against the column credits
       clear_at = -1;
@@ -2511,48 +2531,70 @@ module tb_swout #(
         if (clear_at < 0 && i > 0 && !s.port_reset) clear_at = s.cyc;
         // A flit's column credit leaves the cycle after its discard
         if (s.cyc >= last_tail && s.busy)
-          model.error($sformatf("%s: tx_discard_busy_o high in cycle %0d, %0d cycles after the discard of the last tail",
-                                where, s.cyc, s.cyc - last_tail + 1));
+          model.error($sformatf(
+                      "%s: tx_discard_busy_o high in cycle %0d, %0d cycles after the discard of the last tail",
+                      where,
+                      s.cyc,
+                      s.cyc - last_tail + 1
+                      ));
         if (s.cyc < last_tail && !s.busy) begin
           foreach (exits[id]) begin
             if (s.cyc >= first_exit[id] - 1 && s.cyc < last_exit[id])
-              model.error($sformatf("%s: tx_discard_busy_o low in cycle %0d, inside the discard of packet %0d (cycles %0d to %0d)",
-                                    where, s.cyc, id, first_exit[id] - 1, last_exit[id] - 1));
+              model.error($sformatf(
+                          "%s: tx_discard_busy_o low in cycle %0d, inside the discard of packet %0d (cycles %0d to %0d)",
+                          where,
+                          s.cyc,
+                          id,
+                          first_exit[id] - 1,
+                          last_exit[id] - 1
+                          ));
           end
         end
       end
       if (clear_at >= 0 && clear_at <= last_tail) cleared_inside++;
       metrics.push_back($sformatf(
                         "METRIC reset_discard_tail round=%0d discarded=%0d clear_to_last_tail=%0d",
-                        round, discarded, last_tail - clear_at));
+                        round,
+                        discarded,
+                        last_tail - clear_at
+                        ));
 
       // The next session delivers every packet that was not discarded
       sink_stuck[out_row] = 1'b0;
-      link_drv[out_row] = 1'b1;
+      link_drv[out_row]   = 1'b1;
       wait_cycles(4);
       wait_quiet(5000, where);
       foreach (ids[i]) begin
         bit gone;
         gone = exits.exists(ids[i]);
         if (gone == (model.pkts[ids[i]].tail_cycle >= 0))
-          model.error($sformatf("%s: packet %0d %s", where, ids[i],
-                                gone ? "was both discarded and delivered" : "was neither discarded nor delivered"));
+          model.error($sformatf(
+                      "%s: packet %0d %s",
+                      where,
+                      ids[i],
+                      gone ? "was both discarded and delivered" : "was neither discarded nor delivered"
+                      ));
       end
       if (late >= 0 && model.pkts[late].tail_cycle < 0)
-        model.error($sformatf("%s: packet %0d sent after the clear was not delivered", where, late));
+        model.error($sformatf("%s: packet %0d sent after the clear was not delivered", where, late
+                    ));
 
       // A session with the advertisement unpaid for the next round
       link_drv[out_row] = 1'b0;
       wait_cycles(4);
       sink_stuck[out_row] = 1'b1;
-      link_drv[out_row] = 1'b1;
+      link_drv[out_row]   = 1'b1;
       wait_cycles(4);
     end
-    metrics.push_back($sformatf("METRIC reset_discard_tail rounds=%0d clear_inside_discard=%0d",
-                                DiscardTailRounds, cleared_inside));
-    if (cleared_inside == 0) model.error("port reset was never cleared before the last tail was discarded");
+    metrics.push_back($sformatf(
+                      "METRIC reset_discard_tail rounds=%0d clear_inside_discard=%0d",
+                      DiscardTailRounds,
+                      cleared_inside
+                      ));
+    if (cleared_inside == 0)
+      model.error("port reset was never cleared before the last tail was discarded");
     sink_stuck[out_row] = 1'b0;
-    link_drv[out_row] = 1'b0;
+    link_drv[out_row]   = 1'b0;
     wait_cycles(4);
     link_drv[out_row] = 1'b1;
     wait_cycles(4);
@@ -3536,41 +3578,41 @@ module tb_swout #(
     max_cycles = 300000;
     model = new(NumRows, NumCols, MyCol, seed);
     case (test_name)
-      "line_rate_1":       test_line_rate(1);
-      "line_rate_5":       test_line_rate(5);
-      "line_rate_9":       test_line_rate(9);
-      "two_flows":         test_two_flows();
-      "shared_credit":     test_shared_credit();
-      "slow_credit":       test_slow_credit();
-      "grant_bound":       test_grant_bound();
-      "converge":          test_converge();
-      "lock_wait":         test_lock_wait();
-      "excess_credit":     test_excess_credit();
-      "tx_link_down":      test_tx_link_down();
-      "stuck_output":      test_stuck_output();
-      "link_down_long":    test_link_down_long();
-      "link_share":        test_link_share();
-      "credit_starve":     test_credit_starve();
-      "drain_idle_vc":     test_drain_idle_vc();
-      "drain_shared":      test_drain_shared();
-      "advertise":         test_advertise();
-      "owed_drain":        test_owed_drain();
-      "drain_burst":       test_drain_burst();
-      "link_down_sweep":   test_link_down_sweep();
-      "port_reset_sweep":  test_port_reset_sweep();
+      "line_rate_1":        test_line_rate(1);
+      "line_rate_5":        test_line_rate(5);
+      "line_rate_9":        test_line_rate(9);
+      "two_flows":          test_two_flows();
+      "shared_credit":      test_shared_credit();
+      "slow_credit":        test_slow_credit();
+      "grant_bound":        test_grant_bound();
+      "converge":           test_converge();
+      "lock_wait":          test_lock_wait();
+      "excess_credit":      test_excess_credit();
+      "tx_link_down":       test_tx_link_down();
+      "stuck_output":       test_stuck_output();
+      "link_down_long":     test_link_down_long();
+      "link_share":         test_link_share();
+      "credit_starve":      test_credit_starve();
+      "drain_idle_vc":      test_drain_idle_vc();
+      "drain_shared":       test_drain_shared();
+      "advertise":          test_advertise();
+      "owed_drain":         test_owed_drain();
+      "drain_burst":        test_drain_burst();
+      "link_down_sweep":    test_link_down_sweep();
+      "port_reset_sweep":   test_port_reset_sweep();
       "reset_discard_tail": test_reset_discard_tail();
-      "link_down_discard": test_link_down_discard();
-      "kept_start":        test_kept_start();
-      "link_up_timeout":   test_link_up_timeout();
-      "link_wait":         test_link_wait();
-      "shown_at_down":     test_shown_at_down();
-      "large_credits":     test_large_credits();
-      "drain_clear_timer": test_drain_clear_timer();
-      "disc_turn":         test_disc_turn();
-      "random":            test_random(RandomPlain);
-      "random_stalls":     test_random(RandomStalls);
-      "random_sessions":   test_random(RandomSessions);
-      default:             model.error($sformatf("unknown test %s", test_name));
+      "link_down_discard":  test_link_down_discard();
+      "kept_start":         test_kept_start();
+      "link_up_timeout":    test_link_up_timeout();
+      "link_wait":          test_link_wait();
+      "shown_at_down":      test_shown_at_down();
+      "large_credits":      test_large_credits();
+      "drain_clear_timer":  test_drain_clear_timer();
+      "disc_turn":          test_disc_turn();
+      "random":             test_random(RandomPlain);
+      "random_stalls":      test_random(RandomStalls);
+      "random_sessions":    test_random(RandomSessions);
+      default:              model.error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
   end

@@ -8,8 +8,10 @@ module tb_ibuf #(
 
   import okr_pkg::*;
   import okr_ibuf_model_pkg::*;
+  import okr_unit_pkg::*;
 
   localparam int unsigned QuietCycles = 24;
+  localparam logic [19:0] DestLimit = 20'h01000;
 
   // CLOCK, RESET AND CYCLE COUNT
   logic   clk;
@@ -108,10 +110,7 @@ module tb_ibuf #(
   string       metrics          [$];
 
   function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
+    return xorshift(rng_state);
   endfunction
 
   function automatic int below(int n);
@@ -303,15 +302,17 @@ module tb_ibuf #(
     end
   endfunction
 
-  // A packet sent without credit. A negative sent count sends every flit.
-  function automatic void enqueue_rogue(int vc, logic [19:0] dest, int len, int sent = -1,
-                                        int poison_at = -1, bit bad_check = 1'b0);
+  // A negative sent count sends every flit, and a rogue packet is sent without credit.
+  function automatic void send_packet(int vc, logic [19:0] dest, int len, int sent = -1,
+                                      int poison_at = -1, bit bad_check = 1'b0, int delay = 0,
+                                      bit rogue = 1'b0);
     pkt_spec_t p;
     p = spec(vc, dest, len);
     if (sent >= 0) p.sent = sent;
     p.poison_at = poison_at;
     p.bad_check = bad_check;
-    p.rogue = 1'b1;
+    p.delay = delay;
+    p.rogue = rogue;
     enqueue(p);
   endfunction
 
@@ -662,35 +663,31 @@ module tb_ibuf #(
 
   // CYCLE WATCHDOG
   always @(posedge clk) begin
-    if (running && max_cycles != 0 && cyc >= max_cycles) begin
-      model.error($sformatf("cycle watchdog: test still running after %0d cycles", max_cycles));
-      finish_test();
-    end
+    if (running && max_cycles != 0 && cyc >= max_cycles)
+      abort_test($sformatf("cycle watchdog: test still running after %0d cycles", max_cycles));
   end
 
   // REPORT
-  final begin
-    if (!test_done)
-      $display(
-          "TEST FAILED %s: simulation stopped at cycle %0d before the test ended", test_name, cyc
-      );
-  end
+  final if (!test_done) report_stopped(test_name, cyc);
 
   function automatic void finish_test();
     if (test_done) return;
     test_done = 1'b1;
     foreach (metrics[i]) $display("%s", metrics[i]);
-    if (model.errors == 0) begin
-      $display(
-          "tb_ibuf: %0d packets, %0d released (%0d flits, %0d with an old stamp), %0d flits sent, %0d cycles",
-          model.all_pkts.size(), model.released_pkts, model.released_flits, model.old_flits,
-          sent_flits, cyc);
-      $display("TEST PASSED %s", test_name);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s: %s (%0d errors)", test_name, model.first_error, model.errors);
-      $fatal(1, "test failed");
-    end
+    report_result(test_name, model.errors, model.first_error, $sformatf(
+                  "tb_ibuf: %0d packets, %0d released (%0d flits, %0d with an old stamp), %0d flits sent, %0d cycles",
+                  model.all_pkts.size(),
+                  model.released_pkts,
+                  model.released_flits,
+                  model.old_flits,
+                  sent_flits,
+                  cyc
+                  ));
+  endfunction
+
+  function automatic void abort_test(string message);
+    model.error(message);
+    finish_test();
   endfunction
 
   // TEST HELPERS
@@ -710,6 +707,13 @@ module tb_ibuf #(
     c.wdog_timeout = 16'h0400;
     c.open_timeout = 16'h0100;
     c.leak_timeout = '0;
+    return c;
+  endfunction
+
+  function automatic port_cfg_t limited_cfg();
+    port_cfg_t c;
+    c = default_cfg();
+    c.dest_limit = DestLimit;
     return c;
   endfunction
 
@@ -757,10 +761,7 @@ module tb_ibuf #(
     int waited;
     waited = 0;
     while (!ready) begin
-      if (waited++ > limit) begin
-        model.error("ready_o did not rise");
-        finish_test();
-      end
+      if (waited++ > limit) abort_test("ready_o did not rise");
       @(posedge clk);
     end
   endtask
@@ -772,6 +773,12 @@ module tb_ibuf #(
     link_drv = 1'b1;
     while (!model.session) @(posedge clk);
     wait_cycles(4);
+  endtask
+
+  task automatic link_off();
+    link_drv = 1'b0;
+    wait_cycles(3);
+    wait_until_ready(ReadyBound + 4);
   endtask
 
   task automatic wait_quiet(int limit, string where, bit [MaxCols-1:0] blocked = '0);
@@ -788,10 +795,8 @@ module tb_ibuf #(
       else reason = model.busy_reason(blocked);
       if (reason == "") quiet++;
       else quiet = 0;
-      if (waited++ > limit) begin
-        model.error($sformatf("%s: not quiet after %0d cycles: %s", where, limit, reason));
-        finish_test();
-      end
+      if (waited++ > limit)
+        abort_test($sformatf("%s: not quiet after %0d cycles: %s", where, limit, reason));
     end
   endtask
 
@@ -829,9 +834,13 @@ module tb_ibuf #(
     end
   endtask
 
-  task automatic final_checks(string where);
+  task automatic check_model(string where);
     model.check_counts(where);
     model.check_drained(where);
+  endtask
+
+  task automatic final_checks(string where);
+    check_model(where);
     check_upstream(where);
   endtask
 
@@ -861,20 +870,15 @@ module tb_ibuf #(
   localparam logic [19:0] DestBase = 20'h00100;
 
   task automatic test_hdr_check();
-    pkt_spec_t p;
-    int        a;
-    int        b;
+    int a;
+    int b;
     start_test(default_cfg());
     a = legal_vc(0);
     b = legal_vc(1);
 
     // Bad header with its payload, then a 1-flit bad header
-    p = spec(a, DestBase, 3);
-    p.bad_check = 1'b1;
-    enqueue(p);
-    p = spec(b, DestBase + 1, 1);
-    p.bad_check = 1'b1;
-    enqueue(p);
+    send_packet(a, DestBase, 3, .bad_check(1'b1));
+    send_packet(b, DestBase + 1, 1, .bad_check(1'b1));
 
     // Good packets behind them on the same VCs
     enqueue(spec(a, DestBase + 2, 4));
@@ -886,22 +890,13 @@ module tb_ibuf #(
   endtask
 
   task automatic test_poison();
-    pkt_spec_t p;
     start_test(default_cfg());
 
     // Header, early payload and last flit of a 9-flit packet
-    p = spec(legal_vc(0), DestBase, 4);
-    p.poison_at = 0;
-    enqueue(p);
-    p = spec(legal_vc(1), DestBase + 1, 5);
-    p.poison_at = 2;
-    enqueue(p);
-    p = spec(legal_vc(2), DestBase + 2, 9);
-    p.poison_at = 8;
-    enqueue(p);
-    p = spec(legal_vc(3), DestBase + 3, 1);
-    p.poison_at = 0;
-    enqueue(p);
+    send_packet(legal_vc(0), DestBase, 4, .poison_at(0));
+    send_packet(legal_vc(1), DestBase + 1, 5, .poison_at(2));
+    send_packet(legal_vc(2), DestBase + 2, 9, .poison_at(8));
+    send_packet(legal_vc(3), DestBase + 3, 1, .poison_at(0));
     enqueue(spec(legal_vc(0), DestBase + 4, 9));
     enqueue(spec(legal_vc(2), DestBase + 5, 2));
     wait_quiet(500, "poison");
@@ -911,10 +906,9 @@ module tb_ibuf #(
   endtask
 
   task automatic test_overlength();
-    pkt_spec_t p;
-    int        a;
-    int        b;
-    int        c;
+    int a;
+    int b;
+    int c;
     start_test(default_cfg());
     a = legal_vc(0);
     b = legal_vc(1);
@@ -929,9 +923,7 @@ module tb_ibuf #(
     enqueue(spec(b, DestBase + 3, 9));
 
     // A poisoned tenth flit still counts as overlength
-    p = spec(c, DestBase + 4, 10);
-    p.poison_at = 9;
-    enqueue(p);
+    send_packet(c, DestBase + 4, 10, .poison_at(9));
     enqueue(spec(c, DestBase + 5, 9));
     wait_quiet(800, "overlength");
     expect_only(CauseOverlength, 3);
@@ -940,34 +932,25 @@ module tb_ibuf #(
   endtask
 
   task automatic test_truncation();
-    pkt_spec_t p;
-    int        a;
-    int        b;
-    int        c;
+    int a;
+    int b;
+    int c;
     start_test(default_cfg());
     a = legal_vc(0);
     b = legal_vc(1);
     c = legal_vc(2);
 
     // Three of five flits, then a new packet
-    p = spec(a, DestBase, 5);
-    p.sent = 3;
-    enqueue(p);
+    send_packet(a, DestBase, 5, .sent(3));
     enqueue(spec(a, DestBase + 1, 2));
 
     // The truncating header is itself bad
-    p = spec(b, DestBase + 2, 4);
-    p.sent = 2;
-    enqueue(p);
-    p = spec(b, DestBase + 3, 3);
-    p.bad_check = 1'b1;
-    enqueue(p);
+    send_packet(b, DestBase + 2, 4, .sent(2));
+    send_packet(b, DestBase + 3, 3, .bad_check(1'b1));
     enqueue(spec(b, DestBase + 4, 2));
 
     // Only the header of the truncated packet was written
-    p = spec(c, DestBase + 5, 5);
-    p.sent = 1;
-    enqueue(p);
+    send_packet(c, DestBase + 5, 5, .sent(1));
     enqueue(spec(c, DestBase + 6, 9));
     wait_quiet(800, "truncation");
     expect_only(CauseTruncation, 3, CauseHdrCheck, 1);
@@ -991,13 +974,9 @@ module tb_ibuf #(
     e = legal_vc(3);
 
     // The last packet of VC a loses its tail while VC b keeps the link busy
-    p = spec(a, DestBase, 5);
-    p.sent = 4;
-    enqueue(p);
+    send_packet(a, DestBase, 5, .sent(4));
     for (int i = 0; i < 6; i++) begin
-      p = spec(b, DestBase + 1 + i, 3);
-      p.delay = 12 * i;
-      enqueue(p);
+      send_packet(b, DestBase + 1 + i, 3, .delay(12 * i));
     end
     wait_cycles(120);
     model.check_counts("open_timeout after the deadline");
@@ -1008,9 +987,7 @@ module tb_ibuf #(
     enqueue(spec(a, DestBase + 8, 3));
 
     // A timed-out VC takes the next header directly
-    p = spec(d, DestBase + 9, 3);
-    p.sent = 2;
-    enqueue(p);
+    send_packet(d, DestBase + 9, 3, .sent(2));
     wait_cycles(100);
     enqueue(spec(d, DestBase + 10, 2));
 
@@ -1025,7 +1002,6 @@ module tb_ibuf #(
   endtask
 
   task automatic test_bad_vc();
-    pkt_spec_t p;
     port_cfg_t c;
     int        masked;
     int        bad;
@@ -1075,10 +1051,7 @@ module tb_ibuf #(
   endtask
 
   task automatic test_dest_range();
-    port_cfg_t c;
-    c = default_cfg();
-    c.dest_limit = 20'h01000;
-    start_test(c);
+    start_test(limited_cfg());
     enqueue(spec(legal_vc(0), 20'h01001, 1));
     enqueue(spec(legal_vc(0), 20'h01000, 2));
     enqueue(spec(legal_vc(1), 20'hFFFFF, 6));
@@ -1116,9 +1089,8 @@ module tb_ibuf #(
   endtask
 
   task automatic test_route_faults();
-    pkt_spec_t        p;
-    logic      [19:0] dest  [4];
-    cause_e           causes[4];
+    logic   [19:0] dest  [4];
+    cause_e        causes[4];
     start_test(default_cfg());
     causes = '{CauseUnknownDest, CauseTableUncorr, CauseBadVc, CauseBadTurn};
     for (int i = 0; i < 4; i++) begin
@@ -1136,9 +1108,7 @@ module tb_ibuf #(
     end
 
     // A poisoned payload flit found before the route result keeps its own cause
-    p = spec(legal_vc(0), dest[0], 5);
-    p.poison_at = 1;
-    enqueue(p);
+    send_packet(legal_vc(0), dest[0], 5, .poison_at(1));
     wait_quiet(500, "route_faults");
     expect_only(CauseUnknownDest, 3, CauseTableUncorr, 3, CauseBadVc, 3, CauseBadTurn, 3,
                 CausePoison, 1);
@@ -1148,17 +1118,11 @@ module tb_ibuf #(
 
   task automatic test_priority();
     pkt_spec_t p;
-    port_cfg_t c;
     int        masked;
-    c = default_cfg();
-    c.dest_limit = 20'h01000;
-    start_test(c);
+    start_test(limited_cfg());
 
     // Poison before header check
-    p = spec(legal_vc(0), DestBase, 2);
-    p.poison_at = 0;
-    p.bad_check = 1'b1;
-    enqueue(p);
+    send_packet(legal_vc(0), DestBase, 2, .poison_at(0), .bad_check(1'b1));
 
     // Header check before bad VC
     masked = legal_vc(1);
@@ -1189,28 +1153,17 @@ module tb_ibuf #(
   // poisoned flit, truncation, open-packet timeout or link-down of the same packet takes its
   // own cause instead.
   task automatic test_route_precedence();
-    pkt_spec_t p;
     port_cfg_t c;
     c = default_cfg();
     c.open_timeout = 16'd40;
     start_test(c);
     set_route(20'h00200, 1'b0, 0, 0, 0, CauseUnknownDest);
-    p = spec(legal_vc(0), 20'h00200, 9);
-    p.poison_at = 8;
-    enqueue(p);
-    p = spec(legal_vc(1), 20'h00200, 9);
-    p.sent = 8;
-    enqueue(p);
-    p = spec(legal_vc(1), DestBase, 2);
-    p.delay = 30;
-    enqueue(p);
-    p = spec(legal_vc(2), 20'h00200, 9);
-    p.sent = 8;
-    enqueue(p);
+    send_packet(legal_vc(0), 20'h00200, 9, .poison_at(8));
+    send_packet(legal_vc(1), 20'h00200, 9, .sent(8));
+    send_packet(legal_vc(1), DestBase, 2, .delay(30));
+    send_packet(legal_vc(2), 20'h00200, 9, .sent(8));
     wait_cycles(120);
-    p = spec(legal_vc(3), 20'h00200, 9);
-    p.sent = 8;
-    enqueue(p);
+    send_packet(legal_vc(3), 20'h00200, 9, .sent(8));
     while (queued_flits() != 0) @(posedge clk);
     wait_cycles(15);
     link_drv = 1'b0;
@@ -1218,8 +1171,7 @@ module tb_ibuf #(
     wait_until_ready(100);
     expect_only(CausePoison, 1, CauseTruncation, 2, CauseLinkDown, 1);
     expect_released(1);
-    model.check_counts("route_precedence");
-    model.check_drained("route_precedence");
+    check_model("route_precedence");
   endtask
 
   // LINK SESSIONS
@@ -1238,21 +1190,15 @@ module tb_ibuf #(
     c = legal_vc(2);
 
     // Released packets wait behind a column without row credits
-    row_block[0] = 1'b1;
-    set_route(20'h00300, 1'b1, 1, 0, 2, CauseNone);
-    for (int i = 0; i < 4; i++) enqueue(spec(c, 20'h00300, 9));
+    hold_packets(c);
     wait_quiet(600, "link_down fill", 2'b01);
     held = model.total_used();
 
     // VC a open mid-packet, VC b loses its tail just before link-down, and a flit in the
     // link-down cycle itself
     strict_order = 1'b1;
-    p = spec(a, DestBase, 9);
-    p.sent = 5;
-    enqueue(p);
-    p = spec(b, DestBase + 1, 5);
-    p.sent = 4;
-    enqueue(p);
+    send_packet(a, DestBase, 9, .sent(5));
+    send_packet(b, DestBase + 1, 5, .sent(4));
     p = spec(c, DestBase + 2, 1);
     p.link_down_at_end = 1'b1;
     enqueue(p);
@@ -1309,8 +1255,7 @@ module tb_ibuf #(
     wait_until_ready(50);
     expect_only();
     expect_released(2);
-    model.check_counts("link_down_closed");
-    model.check_drained("link_down_closed");
+    check_model("link_down_closed");
     link_on();
     enqueue(spec(legal_vc(0), DestBase + 2, 4));
     wait_quiet(300, "link_down_closed second session");
@@ -1319,14 +1264,11 @@ module tb_ibuf #(
   endtask
 
   task automatic test_port_reset();
-    pkt_spec_t p;
-    int        a;
+    int a;
     start_test(default_cfg());
     a = legal_vc(0);
     enqueue(spec(legal_vc(1), DestBase, 4));
-    p = spec(a, DestBase + 1, 6);
-    p.sent = 3;
-    enqueue(p);
+    send_packet(a, DestBase + 1, 6, .sent(3));
     wait_cycles(40);
 
     // Port reset ends the session while the link layer still has the link up
@@ -1338,8 +1280,7 @@ module tb_ibuf #(
     link_drv = 1'b0;
     wait_cycles(20);
     expect_only(CauseLinkDown, 1);
-    model.check_counts("port_reset");
-    model.check_drained("port_reset");
+    check_model("port_reset");
 
     // Release, new session, traffic
     link_on();
@@ -1362,23 +1303,17 @@ module tb_ibuf #(
     waited = 0;
     while (queued_flits() != 0 || !model.owed_known || !model.settled()) begin
       @(posedge clk);
-      if (waited++ > 1000) begin
-        model.error($sformatf("%s: the rx's credits did not settle", where));
-        finish_test();
-      end
+      if (waited++ > 1000) abort_test($sformatf("%s: the rx's credits did not settle", where));
     end
     wait_cycles(4);
   endtask
 
   task automatic test_advertise();
-    port_cfg_t c;
-    int        a;
-    int        b;
-    int        z;
-    int        held;
-    c = default_cfg();
-    c.dest_limit = 20'h01000;
-    start_test(c);
+    int a;
+    int b;
+    int z;
+    int held;
+    start_test(limited_cfg());
     a = legal_vc(0);
     b = legal_vc(1);
     z = legal_vc(2);
@@ -1394,9 +1329,7 @@ module tb_ibuf #(
     wait_quiet(3000, "advertise fill", 2'b01);
     held = model.total_used();
     if (held != 200) model.error($sformatf("advertise fill holds %0d slots, 200 expected", held));
-    link_drv = 1'b0;
-    wait_cycles(3);
-    wait_until_ready(ReadyBound + 4);
+    link_off();
 
     // Session 2 is paid the free slots only
     link_on();
@@ -1422,7 +1355,7 @@ module tb_ibuf #(
     enqueue(spec(a, 20'h00400, Reserve));
     wait_settled("advertise VC 0 credits used");
     if (txq[a].size() != 0) model.error("testbench: VC 0 could not use the credits it was paid");
-    enqueue_rogue(a, DestBase, 2);
+    send_packet(a, DestBase, 2, .rogue(1'b1));
     wait_settled("advertise overrun");
     expect_only(CauseOverrun, 1);
 
@@ -1486,9 +1419,7 @@ module tb_ibuf #(
       row_block[0] = 1'b1;
       fill_held(legal_vc(d % 3), 30);
       wait_quiet(2000, "start_free fill", 2'b01);
-      link_drv = 1'b0;
-      wait_cycles(3);
-      wait_until_ready(ReadyBound + 4);
+      link_off();
       row_block[0] = 1'b0;
       wait_cycles(d);
       link_drv = 1'b1;
@@ -1507,13 +1438,10 @@ module tb_ibuf #(
   // packet (which they truncate), and a bad VC by mask on an open and on a discarding VC.
   task automatic test_discard_faults();
     pkt_spec_t p;
-    port_cfg_t c;
     int        a;
     int        b;
     int        d;
-    c = default_cfg();
-    c.dest_limit = 20'h01000;
-    start_test(c);
+    start_test(limited_cfg());
     a = legal_vc(0);
     b = legal_vc(1);
     d = legal_vc(2);
@@ -1563,31 +1491,23 @@ module tb_ibuf #(
   // without credit then truncates the open packet and is an overrun, and later a payload flit
   // sent without credit is an overrun of its own packet.
   task automatic test_overrun_open();
-    pkt_spec_t p;
-    port_cfg_t c;
-    int        a;
-    int        b;
-    c = default_cfg();
-    c.dest_limit = 20'h01000;
-    start_test(c);
+    int a;
+    int b;
+    start_test(limited_cfg());
     a = legal_vc(0);
     b = legal_vc(1);
     set_route(20'h00400, 1'b1, 0, 0, 0, CauseNone);
     hold_in_column(a, Reserve - 3, b, Reserve + Shared, 3000, "overrun_open fill");
 
     // Header overrun on an open VC
-    p = spec(a, DestBase, 6);
-    p.sent = 3;
-    enqueue(p);
+    send_packet(a, DestBase, 6, .sent(3));
     wait_settled("overrun_open open packet");
-    enqueue_rogue(a, DestBase + 1, 1);
+    send_packet(a, DestBase + 1, 1, .rogue(1'b1));
     wait_quiet(500, "overrun_open header", 2'b01);
     expect_only(CauseTruncation, 1, CauseOverrun, 1);
 
     // Payload overrun
-    p = spec(a, DestBase + 2, 6);
-    p.sent = 3;
-    enqueue(p);
+    send_packet(a, DestBase + 2, 6, .sent(3));
     wait_settled("overrun_open second packet");
     stray(a, 1, 1'b0, 1'b1);
     wait_settled("overrun_open payload");
@@ -1608,15 +1528,12 @@ module tb_ibuf #(
   // no slot, so none is written or credited, and each overrun packet counts once. VC z keeps
   // its own reserve and goes on through the other column meanwhile.
   task automatic test_overrun_discard();
-    port_cfg_t c;
-    int        a;
-    int        b;
-    int        z;
-    int        held;
-    longint    credits_before[NumVcs];
-    c = default_cfg();
-    c.dest_limit = 20'h01000;
-    start_test(c);
+    int     a;
+    int     b;
+    int     z;
+    int     held;
+    longint credits_before[NumVcs];
+    start_test(limited_cfg());
     a = legal_vc(0);
     b = legal_vc(1);
     z = legal_vc(2);
@@ -1630,12 +1547,12 @@ module tb_ibuf #(
 
     // A bad header check and its first payload flit, then an overrun header of three flits
     strict_order   = 1'b1;
-    enqueue_rogue(a, DestBase, 6, .sent(2), .bad_check(1'b1));
-    enqueue_rogue(a, DestBase + 1, 3);
+    send_packet(a, DestBase, 6, .sent(2), .bad_check(1'b1), .rogue(1'b1));
+    send_packet(a, DestBase + 1, 3, .rogue(1'b1));
 
     // A poisoned header alone, then a 1-flit overrun
-    enqueue_rogue(a, DestBase + 2, 4, .sent(1), .poison_at(0));
-    enqueue_rogue(a, DestBase + 3, 1);
+    send_packet(a, DestBase + 2, 4, .sent(1), .poison_at(0), .rogue(1'b1));
+    send_packet(a, DestBase + 3, 1, .rogue(1'b1));
     wait_quiet(500, "overrun_discard overruns", 2'b01);
     strict_order = 1'b0;
     expect_only(CauseHdrCheck, 1, CausePoison, 1, CauseOverrun, 2);
@@ -1697,6 +1614,13 @@ module tb_ibuf #(
     wait_quiet(400, "reservation row credits", 2'b01);
   endtask
 
+  // Four 9-flit packets released behind column 0
+  function automatic void hold_packets(int vc);
+    row_block[0] = 1'b1;
+    set_route(20'h00300, 1'b1, 1, 0, 2, CauseNone);
+    for (int i = 0; i < 4; i++) enqueue(spec(vc, 20'h00300, 9));
+  endfunction
+
   // Column 0 stalled, with VC b filled first and then VC a
   task automatic hold_in_column(int a, int a_flits, int b, int b_flits, int limit, string where);
     row_block[0] = 1'b1;
@@ -1707,12 +1631,9 @@ module tb_ibuf #(
   endtask
 
   task automatic test_reservation();
-    port_cfg_t c;
-    int        a;
-    int        b;
-    c = default_cfg();
-    c.dest_limit = 20'h01000;
-    start_test(c);
+    int a;
+    int b;
+    start_test(limited_cfg());
     a = legal_vc(0);
     b = legal_vc(1);
     set_route(20'h00400, 1'b1, 0, 0, 0, CauseNone);
@@ -1723,11 +1644,11 @@ module tb_ibuf #(
       model.error($sformatf("reservation fill holds %0d slots", model.total_used()));
 
     // Bad packets at the boundary, sent without credit
-    enqueue_rogue(a, DestBase, 3, .bad_check(1'b1));
-    enqueue_rogue(a, DestBase + 1, 3);
-    enqueue_rogue(a, DestBase + 2, 1);
-    enqueue_rogue(a, 20'h02000, 2);
-    enqueue_rogue(a, DestBase + 3, 2, .poison_at(0));
+    send_packet(a, DestBase, 3, .bad_check(1'b1), .rogue(1'b1));
+    send_packet(a, DestBase + 1, 3, .rogue(1'b1));
+    send_packet(a, DestBase + 2, 1, .rogue(1'b1));
+    send_packet(a, 20'h02000, 2, .rogue(1'b1));
+    send_packet(a, DestBase + 3, 2, .poison_at(0), .rogue(1'b1));
     stray(a, 2, 1'b0, 1'b1);
     wait_quiet(400, "reservation overruns", 2'b01);
     expect_only(CauseHdrCheck, 1, CauseOverrun, 2, CauseDestRange, 1, CausePoison, 1, CauseFraming,
@@ -1741,7 +1662,7 @@ module tb_ibuf #(
 
     // One shared slot left: the header takes it and the poisoned payload finds none
     hold_in_column(a, Reserve, b, Reserve + Shared - 1, 2000, "reservation refill");
-    enqueue_rogue(a, DestBase + 4, 3, .poison_at(1));
+    send_packet(a, DestBase + 4, 3, .poison_at(1), .rogue(1'b1));
     wait_quiet(400, "reservation last slot", 2'b01);
 
     // The header's slot comes back through the walker and carries the next packet
@@ -1790,16 +1711,13 @@ module tb_ibuf #(
   // queued), so with the open-packet timeout off each such idle period counts one leak.
   task automatic test_leak_open();
     port_cfg_t c;
-    pkt_spec_t p;
     c = default_cfg();
     c.leak_timeout = 16'd64;
     c.open_timeout = '0;
     start_test(c);
     model.leak_allowed = 1'b1;
     for (int period = 0; period < 2; period++) begin
-      p = spec(legal_vc(period), DestBase + period, 6);
-      p.sent = 3;
-      enqueue(p);
+      send_packet(legal_vc(period), DestBase + period, 6, .sent(3));
       while (queued_flits() != 0) @(posedge clk);
       wait_cycles(64 * 6);
       if (model.obs_count[CauseLeak] != period + 1 || model.inbuf_leak_records != period + 1)
@@ -1845,12 +1763,8 @@ module tb_ibuf #(
           for (int d = 2; d <= 12; d++) begin
             p = spec(a, fail ? 20'h00600 : DestBase + 20'(d), closed_len);
             enqueue(p);
-            p = spec(a, DestBase + 20'h20 + 20'(d), 6);
-            p.sent = open_sent;
-            enqueue(p);
-            p = spec(a, DestBase + 20'h40 + 20'(d), 1 + d % 3);
-            p.delay = d;
-            enqueue(p);
+            send_packet(a, DestBase + 20'h20 + 20'(d), 6, .sent(open_sent));
+            send_packet(a, DestBase + 20'h40 + 20'(d), 1 + d % 3, .delay(d));
             wait_quiet(400, "trunc_release");
             runs++;
             if (fail) failed++;
@@ -1886,8 +1800,7 @@ module tb_ibuf #(
     int               vc;
     int               kind;
     logic      [19:0] dest;
-    c = default_cfg();
-    c.dest_limit = 20'h01000;
+    c = limited_cfg();
     c.open_timeout = 16'd60;
     if (Build == BuildClos) c.legal_vcs = 8'h7F;
     start_test(c);
@@ -1936,16 +1849,12 @@ module tb_ibuf #(
     end
 
     // Open-packet timeout
-    p = spec(vcs[3], 20'h00777, 6);
-    p.sent = 2;
-    enqueue(p);
+    send_packet(vcs[3], 20'h00777, 6, .sent(2));
     wait_cycles(120);
 
     // Several open packets at a link-down
     for (int i = 0; i < 3; i++) begin
-      p = spec(vcs[i], 20'h00300 + 20'(i * 20'h111), 6);
-      p.sent = 3;
-      enqueue(p);
+      send_packet(vcs[i], 20'h00300 + 20'(i * 20'h111), 6, .sent(3));
     end
     while (queued_flits() != 0) @(posedge clk);
     wait_cycles(4);
@@ -1990,9 +1899,7 @@ module tb_ibuf #(
       for (int len = 1; len <= 2; len++) begin
         for (int d = 0; d < 26; d++) begin
           enqueue(spec(a, 20'h00500, 9));
-          p = spec(b, 20'h00501, len);
-          p.delay = d;
-          enqueue(p);
+          send_packet(b, 20'h00501, len, .delay(d));
           wait_quiet(400, "hazards append");
         end
       end
@@ -2022,16 +1929,9 @@ module tb_ibuf #(
     for (int d = 0; d < 12; d++) begin
       enqueue(spec(a, 20'h00503, 1));
       enqueue(spec(a, 20'h00503, 9));
-      p = spec(b, 20'h00502, 1);
-      p.delay = d;
-      enqueue(p);
-      p = spec(z, 20'h00502, 9);
-      p.delay = d;
-      enqueue(p);
-      p = spec(b, 20'h00503, 4);
-      p.delay = d + 3;
-      p.poison_at = 2;
-      enqueue(p);
+      send_packet(b, 20'h00502, 1, .delay(d));
+      send_packet(z, 20'h00502, 9, .delay(d));
+      send_packet(b, 20'h00503, 4, .poison_at(2), .delay(d + 3));
       wait_quiet(400, "hazards discard");
     end
     expect_only(CauseUnknownDest, 24 + 2 * 54, CausePoison, 12);
@@ -2092,9 +1992,7 @@ module tb_ibuf #(
       end
       for (int t = 5; t < last_time; t += 23) begin
         if (busy.exists(t) || busy.exists(t - 1) || busy.exists(t + 1)) continue;
-        p = spec(background, DestBase + 20'h40 + 20'(t % 64), 1);
-        p.delay = t;
-        enqueue(p);
+        send_packet(background, DestBase + 20'h40 + 20'(t % 64), 1, .delay(t));
       end
       wait_quiet(last_time + 2000, $sformatf("open_long round %0d", round));
     end
@@ -2519,9 +2417,7 @@ module tb_ibuf #(
 
       // Some traffic in the session, and in the last round packets held behind a column
       if (round == 12) begin
-        row_block[0] = 1'b1;
-        set_route(20'h00300, 1'b1, 1, 0, 2, CauseNone);
-        for (int i = 0; i < 4; i++) enqueue(spec(legal_vc(2), 20'h00300, 9));
+        hold_packets(legal_vc(2));
         released += 4;
       end
       for (int i = 0; i < 3; i++) enqueue(spec(legal_vc(i), DestBase + 20'(round * 4 + i), 2 + i));
@@ -2628,8 +2524,7 @@ module tb_ibuf #(
     if (!$value$plusargs("test=%s", test_name)) test_name = "hdr_check";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
-    rng_state = 32'h9E3779B9 ^ (seed * 32'h85EBCA6B);
-    if (rng_state == 0) rng_state = 1;
+    rng_state = seed_state(seed);
     max_cycles = 200000;
     model = new(Build, NumRows, NumCols);
     if (crc8({56'h0, 72'h313233343536373839}, 72) != 8'hF4)

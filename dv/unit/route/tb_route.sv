@@ -8,6 +8,7 @@ module tb_route #(
 
   import okr_pkg::*;
   import okr_route_model_pkg::*;
+  import okr_unit_pkg::*;
 
   localparam int NumPorts = NumRows * NumCols;
 
@@ -111,10 +112,7 @@ module tb_route #(
   endfunction
 
   function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
+    return xorshift(rng_state);
   endfunction
 
   function automatic int below(int n);
@@ -521,26 +519,20 @@ module tb_route #(
   end
 
   // REPORT
-  final begin
-    if (!test_done)
-      $display(
-          "TEST FAILED %s: simulation stopped at cycle %0d before the test ended", test_name, cyc
-      );
-  end
+  final if (!test_done) report_stopped(test_name, cyc);
 
   function automatic void finish_test();
     if (test_done) return;
     test_done = 1'b1;
-    if (errors == 0) begin
-      $display(
-          "tb_route: %0d lookups, %0d corrected, %0d uncorrectable, %0d reads, %0d congestion checks, %0d cycles",
-          lookups_checked, corr_expected, uncorr_expected, reads_checked, cong_checks, cyc);
-      $display("TEST PASSED %s", test_name);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s: %s (%0d errors)", test_name, first_error, errors);
-      $fatal(1, "test failed");
-    end
+    report_result(test_name, errors, first_error, $sformatf(
+                  "tb_route: %0d lookups, %0d corrected, %0d uncorrectable, %0d reads, %0d congestion checks, %0d cycles",
+                  lookups_checked,
+                  corr_expected,
+                  uncorr_expected,
+                  reads_checked,
+                  cong_checks,
+                  cyc
+                  ));
   endfunction
 
   // DRIVERS
@@ -1115,6 +1107,14 @@ module tb_route #(
     wait_cycles(2);
   endtask
 
+  // A lookup of one entry with a random level bit, traffic class and ordered bit
+  task automatic issue_at_level(int table_sel, int index, int level, int mclass);
+    issue(
+        make_req(
+        dest_for(table_sel, index, int'(rnd())), (below(2) << 2) | level, below(4), mclass, below(2)
+        ));
+  endtask
+
   task automatic roles_df();
     port_role_e roles  [3];
     int         levels;
@@ -1125,38 +1125,9 @@ module tb_route #(
       levels = (roles[k] == RoleLocal) ? 3 : (roles[k] == RoleGlobal) ? 2 : 1;
       for (int level = 0; level < levels; level++) begin
         for (int m = 0; m < 2; m++) begin
-          for (int out = 0; out < NumPorts; out++) begin
-            issue(make_req(
-                  dest_for(
-                      TableTerm, out, int'(rnd())
-                  ),
-                  (below(
-                      2
-                  ) << 2) | level,
-                  below(
-                      4
-                  ),
-                  m,
-                  below(
-                      2)
-                  ));
-          end
+          for (int out = 0; out < NumPorts; out++) issue_at_level(TableTerm, out, level, m);
           for (int s = 0; s < 4; s++) begin
-            if (s != int'(gcfg.my_switch))
-              issue(make_req(
-                    dest_for(
-                        TableSwitch, s, int'(rnd())
-                    ),
-                    (below(
-                        2
-                    ) << 2) | level,
-                    below(
-                        4
-                    ),
-                    m,
-                    below(
-                        2)
-                    ));
+            if (s != int'(gcfg.my_switch)) issue_at_level(TableSwitch, s, level, m);
           end
           for (int g = 0; g < 40; g++) begin
             mclass = below(2);
@@ -1217,9 +1188,18 @@ module tb_route #(
   endtask
 
   // UNKNOWN DESTINATION
+  // Each candidate of the first 32 terminal entries that some request can choose
+  task automatic issue_term_entries(bit ordered);
+    route_req_t r;
+    for (int i = 0; i < 32; i++) begin
+      for (int want = 0; want < 2; want++) begin
+        if (find_req(TableTerm, i, want, ordered, r)) issue(r);
+      end
+    end
+  endtask
+
   task automatic test_unknown_dest();
     port_role_e roles[2];
-    route_req_t r;
     int         far;
     clear_tables();
     split_for(TableTerm);
@@ -1243,11 +1223,7 @@ module tb_route #(
       for (int pass = 0; pass < 3; pass++) begin
         drain();
         gcfg.adaptive_en = (pass == 2);
-        for (int i = 0; i < 32; i++) begin
-          for (int want = 0; want < 2; want++) begin
-            if (find_req(TableTerm, i, want, pass == 0, r)) issue(r);
-          end
-        end
+        issue_term_entries(pass == 0);
         if (Build == BuildDragonfly) begin
           // Group table, including an adaptive terminal input that must not go non-minimal
           for (int g = 0; g < 16; g++) begin
@@ -1280,7 +1256,6 @@ module tb_route #(
   // One candidate in range and the other not: only the chosen one decides.
   task automatic test_unknown_mixed();
     port_role_e roles[2];
-    route_req_t r;
     int         far;
     clear_tables();
     split_for(TableTerm);
@@ -1296,11 +1271,7 @@ module tb_route #(
     foreach (roles[k]) begin
       use_input(roles[k]);
       for (int pass = 0; pass < 2; pass++) begin
-        for (int i = 0; i < 32; i++) begin
-          for (int want = 0; want < 2; want++) begin
-            if (find_req(TableTerm, i, want, pass == 0, r)) issue(r);
-          end
-        end
+        issue_term_entries(pass == 0);
       end
     end
     drain();
@@ -1935,8 +1906,7 @@ module tb_route #(
     prev_cong = cong;
     if (!$value$plusargs("test=%s", test_name)) test_name = "roles";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state = 32'h9E3779B9 ^ (seed * 32'h85EBCA6B);
-    if (rng_state == 0) rng_state = 1;
+    rng_state = seed_state(seed);
     max_cycles = 400000;
     model = new(Build, NumRows, NumCols);
     model_self_test();

@@ -8,6 +8,7 @@ module tb_regs #(
 
   import okr_pkg::*;
   import okr_tlm_pkg::*;
+  import okr_unit_pkg::*;
 
   localparam int unsigned NumPorts = NumRows * NumCols;
   localparam int unsigned MaxCycles = 200000;
@@ -156,13 +157,7 @@ module tb_regs #(
 
   function automatic void finish_test();
     $display("METRIC regs registers=%0d refusals=%0d max_wait=%0d", checked, refusals, max_wait);
-    if (dv_errors == 0) begin
-      $display("TEST PASSED %s", test_name);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s: %s (%0d errors)", test_name, dv_first_error, dv_errors);
-      $fatal(1, "test failed");
-    end
+    report_result(test_name, dv_errors, dv_first_error, "");
   endfunction
 
   // ACCESS HELPERS

@@ -2,6 +2,7 @@
 package okr_swout_model_pkg;
 
   import okr_pkg::*;
+  import okr_unit_pkg::*;
 
   localparam int unsigned MaxInputs = MaxRows * MaxCols;
   localparam int unsigned NumStreams = MaxInputs * MaxRows * NumVcs;
@@ -161,10 +162,7 @@ package okr_swout_model_pkg;
     endfunction
 
     function int unsigned rnd();
-      rng = rng ^ (rng << 13);
-      rng = rng ^ (rng >> 17);
-      rng = rng ^ (rng << 5);
-      return rng;
+      return xorshift(rng);
     endfunction
 
     function int stream_key(int source, int out_row, int vc);

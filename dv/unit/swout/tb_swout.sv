@@ -8,6 +8,7 @@ module tb_swout #(
 
   import okr_pkg::*;
   import okr_swout_model_pkg::*;
+  import okr_unit_pkg::*;
 
   localparam int unsigned NumInputs = NumRows * NumCols;
   localparam int unsigned MyCol = NumCols - 1;  // a nonzero column exercises the row-bus filter
@@ -114,10 +115,7 @@ module tb_swout #(
   bit          trace = 1'b0;
 
   function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
+    return xorshift(rng_state);
   endfunction
 
   function automatic int below(int n);
@@ -755,33 +753,26 @@ module tb_swout #(
 
   // CYCLE WATCHDOG
   always @(posedge clk) begin
-    if (running && !test_done && max_cycles != 0 && cyc >= max_cycles) begin
-      model.error($sformatf("cycle watchdog: test still running after %0d cycles", max_cycles));
-      finish_test();
-    end
+    if (running && !test_done && max_cycles != 0 && cyc >= max_cycles)
+      abort_test($sformatf("cycle watchdog: test still running after %0d cycles", max_cycles));
   end
 
   // REPORT
-  final begin
-    if (!test_done)
-      $display(
-          "TEST FAILED %s: simulation stopped at cycle %0d before the test ended", test_name, cyc
-      );
-  end
+  final if (!test_done) report_stopped(test_name, cyc);
 
   function automatic void finish_test();
     if (test_done) return;
     test_done = 1'b1;
     foreach (metrics[i]) $display("%s", metrics[i]);
-    if (model.errors == 0) begin
-      $display("tb_swout: %0d packets, %0d phantom flits, %0d cycles", model.pkts.size(),
-               phantom_sent, cyc);
-      $display("TEST PASSED %s", test_name);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s: %s (%0d errors)", test_name, model.first_error, model.errors);
-      $fatal(1, "test failed");
-    end
+    report_result(
+        test_name, model.errors, model.first_error, $sformatf(
+        "tb_swout: %0d packets, %0d phantom flits, %0d cycles", model.pkts.size(), phantom_sent, cyc
+        ));
+  endfunction
+
+  function automatic void abort_test(string message);
+    model.error(message);
+    finish_test();
   endfunction
 
   // TEST HELPERS
@@ -929,6 +920,13 @@ module tb_swout #(
     src_next[source] = cyc;
   endfunction
 
+  // A flow that sends until the sources are stopped
+  function automatic void stream(int source, int out_row, int vc, bit [MaxPktFlits:1] lens,
+                                 int depth, int age = 0);
+    add_flow(source, out_row, vc);
+    set_source(source, lens, -1, depth, age);
+  endfunction
+
   function automatic void stop_sources();
     for (int i = 0; i < NumInputs; i++) src_left[i] = 0;
   endfunction
@@ -1032,10 +1030,8 @@ module tb_swout #(
     start = cyc;
     while (model.pkts[id].tail_cycle < 0) begin
       @(posedge clk);
-      if (cyc - start > limit) begin
-        model.error($sformatf("%s: packet %0d not delivered within %0d cycles", where, id, limit));
-        finish_test();
-      end
+      if (cyc - start > limit)
+        abort_test($sformatf("%s: packet %0d not delivered within %0d cycles", where, id, limit));
     end
   endtask
 
@@ -1044,10 +1040,8 @@ module tb_swout #(
     start = cyc;
     while (model.pkts[id].col_cycle < 0) begin
       @(posedge clk);
-      if (cyc - start > 200) begin
-        model.error($sformatf("%s: packet %0d never reached the column buffer", where, id));
-        finish_test();
-      end
+      if (cyc - start > 200)
+        abort_test($sformatf("%s: packet %0d never reached the column buffer", where, id));
     end
   endtask
 
@@ -1064,16 +1058,14 @@ module tb_swout #(
     start = cyc;
     while ((drain[out_row] & vcs) != vcs) begin
       @(posedge clk);
-      if (cyc - start > limit) begin
-        model.error($sformatf(
-                    "%s: VCs %b not in drain %0d cycles on (drain %b)",
-                    where,
-                    vcs,
-                    cyc - start,
-                    drain[out_row]
-                    ));
-        finish_test();
-      end
+      if (cyc - start > limit)
+        abort_test($sformatf(
+                   "%s: VCs %b not in drain %0d cycles on (drain %b)",
+                   where,
+                   vcs,
+                   cyc - start,
+                   drain[out_row]
+                   ));
     end
   endtask
 
@@ -1082,11 +1074,9 @@ module tb_swout #(
                                 output longint ended);
     while ((drain[out_row] & vcs) != 0) begin
       @(posedge clk);
-      if (cyc - since > 200) begin
-        model.error($sformatf(
-                    "%s: drain %b still set %0d cycles on", where, drain[out_row], cyc - since));
-        finish_test();
-      end
+      if (cyc - since > 200)
+        abort_test($sformatf(
+                   "%s: drain %b still set %0d cycles on", where, drain[out_row], cyc - since));
     end
     ended = cyc;
     if (ended > since + 64)
@@ -1140,6 +1130,26 @@ module tb_swout #(
     for (int k = 0; k < model.streams[key].size(); k++)
     if (model.pkts[model.streams[key][k]].tail_cycle >= 0) total++;
     return total;
+  endfunction
+
+  // Longest wait of a sent packet of one flow at the head of its column buffer, from its arrival
+  // there or the previous tail, whichever is later
+  function automatic longint head_wait_max(int source, int out_row, int vc);
+    int     key;
+    int     id;
+    longint head;
+    longint wait_max;
+    key = model.stream_key(source, out_row, vc);
+    wait_max = 0;
+    for (int k = 0; k < model.streams[key].size(); k++) begin
+      id = model.streams[key][k];
+      if (model.pkts[id].tx_cycle < 0) continue;
+      head = model.pkts[id].col_cycle;
+      if (k > 0 && model.pkts[model.streams[key][k-1]].tail_cycle > head)
+        head = model.pkts[model.streams[key][k-1]].tail_cycle;
+      if (model.pkts[id].tx_cycle - head > wait_max) wait_max = model.pkts[id].tx_cycle - head;
+    end
+    return wait_max;
   endfunction
 
   function automatic real ratio(longint a, longint b);
@@ -1288,10 +1298,7 @@ module tb_swout #(
   task automatic test_slow_credit();
     int     out_row;
     int     big;
-    int     key;
-    int     id;
     int     bound;
-    longint head;
     longint wait_max;
     longint start;
     start_test();
@@ -1300,8 +1307,7 @@ module tb_swout #(
     cfg_drv[out_row].ds_shared = '0;
     links_up();
     for (int r = 0; r < NumRows - 1; r++) begin
-      add_flow(input_at(r, 0), out_row, 4);
-      set_source(input_at(r, 0), len_mask(1), -1, 2);
+      stream(input_at(r, 0), out_row, 4, len_mask(1), 2);
     end
     big = input_at(NumRows - 1, 1);
     add_flow(big, out_row, 4);
@@ -1313,25 +1319,15 @@ module tb_swout #(
         big, out_row, 4
     ) < 25) begin
       wait_cycles(16);
-      if (cyc - start > 25 * bound + 2000) begin
-        model.error($sformatf(
-                    "9-flit packets starved: %0d of 25 delivered", stream_delivered(big, out_row, 4)
-                    ));
-        finish_test();
-      end
+      if (cyc - start > 25 * bound + 2000)
+        abort_test($sformatf(
+                   "9-flit packets starved: %0d of 25 delivered", stream_delivered(big, out_row, 4)
+                   ));
     end
     stop_sources();
     wait_quiet(20000, "slow credits");
     final_checks("slow credits");
-    key = model.stream_key(big, out_row, 4);
-    wait_max = 0;
-    for (int k = 0; k < model.streams[key].size(); k++) begin
-      id   = model.streams[key][k];
-      head = model.pkts[id].col_cycle;
-      if (k > 0 && model.pkts[model.streams[key][k-1]].tail_cycle > head)
-        head = model.pkts[model.streams[key][k-1]].tail_cycle;
-      if (model.pkts[id].tx_cycle - head > wait_max) wait_max = model.pkts[id].tx_cycle - head;
-    end
+    wait_max = head_wait_max(big, out_row, 4);
     metrics.push_back($sformatf(
                       "METRIC slow_credit long_packet_wait_max=%0d bound=%0d", wait_max, bound));
     if (wait_max > bound)
@@ -1364,8 +1360,7 @@ module tb_swout #(
     probe_row = 2 % NumRows;
     stream_age = '{0, 60, 300, 600, 60};
     rival_age = '{0, 0, 0, 0, 120};
-    add_flow(x, 0, 2);
-    set_source(x, len_mask(9), -1, 3);
+    stream(x, 0, 2, len_mask(9), 3);
     for (int phase = 0; phase < 5; phase++) begin
       wait_max[phase] = 0;
       src_age[x] = stream_age[phase];
@@ -1373,8 +1368,7 @@ module tb_swout #(
         for (int c = 0; c < NumCols; c++) begin
           competitor = input_at(1, c);
           if (competitor == x) continue;
-          add_flow(competitor, probe_row, 3 + c % 3);
-          set_source(competitor, 9'b111111111, -1, 3, rival_age[phase]);
+          stream(competitor, probe_row, 3 + c % 3, 9'b111111111, 3, rival_age[phase]);
         end
       end
       wait_cycles(100);
@@ -1432,8 +1426,7 @@ module tb_swout #(
     start_test();
     links_up();
     for (int i = 0; i < NumInputs; i++) begin
-      add_flow(i, 0, 0);
-      set_source(i, 9'b111111111, -1, 2);
+      stream(i, 0, 0, 9'b111111111, 2);
     end
     set_sink(0, 4, 4, 0, 15);
     window = 5000;
@@ -1508,13 +1501,11 @@ module tb_swout #(
     start_test();
     links_up();
     x = input_at(1, 1);
-    add_flow(x, 2, StreamVc);
-    set_source(x, len_mask(9), -1, 3, Saturated);
+    stream(x, 2, StreamVc, len_mask(9), 3, Saturated);
     for (int c = 0; c < NumCols; c++) begin
       source = input_at(1, c);
       if (source == x) continue;
-      add_flow(source, 0, ProbeVc);
-      set_source(source, len_mask(9), -1, 3, Saturated);
+      stream(source, 0, ProbeVc, len_mask(9), 3, Saturated);
     end
     wait_cycles(300);
     for (int n = 0; n < 24; n++) begin
@@ -1636,12 +1627,9 @@ module tb_swout #(
     a = input_at(0, 0);
     b = input_at(1, 2);
     c = input_at(2, 1);
-    add_flow(a, out_row, 1);
-    set_source(a, len_mask(9), -1, 3);
-    add_flow(b, out_row, 4);
-    set_source(b, 9'b111110000, -1, 3);
-    add_flow(c, 2, 1);
-    set_source(c, 9'b111111111, -1, 3);
+    stream(a, out_row, 1, len_mask(9), 3);
+    stream(b, out_row, 4, 9'b111110000, 3);
+    stream(c, 2, 1, 9'b111111111, 3);
     for (int k = 0; k < 5; k++) begin
       wait_cycles(150 + below(100));
       start = cyc;
@@ -1649,10 +1637,7 @@ module tb_swout #(
         while (!(model.tx_open[out_row][k == 0 ? 1 : 4] >= 0 &&
                  model.tx_next[out_row][k == 0 ? 1 : 4] >= (k == 0 ? 4 : 2))) begin
           @(posedge clk);
-          if (cyc - start > 3000) begin
-            model.error("no packet in flight to cut");
-            finish_test();
-          end
+          if (cyc - start > 3000) abort_test("no packet in flight to cut");
         end
       end
       link_drv[out_row] = 1'b0;
@@ -1700,12 +1685,9 @@ module tb_swout #(
     a = input_at(0, 1);
     b = input_at(1, 2);
     c = input_at(2, 0);
-    add_flow(a, out_row, 5);
-    set_source(a, len_mask(9), -1, 3);
-    add_flow(b, out_row, 1);
-    set_source(b, 9'b111111111, -1, 3);
-    add_flow(c, 0, 5);
-    set_source(c, 9'b111111111, -1, 3);
+    stream(a, out_row, 5, len_mask(9), 3);
+    stream(b, out_row, 1, 9'b111111111, 3);
+    stream(c, 0, 5, 9'b111111111, 3);
     wait_cycles(500);
     if (model.count_of(out_row, CauseDrain) != 0) model.error("drain while credits flow");
 
@@ -1747,10 +1729,7 @@ module tb_swout #(
     start = cyc;
     while (model.last_drain_event[out_row] == mark) begin
       @(posedge clk);
-      if (cyc - start > 2000) begin
-        model.error("drain made no progress");
-        finish_test();
-      end
+      if (cyc - start > 2000) abort_test("drain made no progress");
     end
     wait_cycles(3);
     drains_before = model.count_of(out_row, CauseDrain);
@@ -1793,12 +1772,9 @@ module tb_swout #(
     a = input_at(1, 0);
     b = input_at(3, 2);
     c = input_at(0, 1);
-    add_flow(a, out_row, 0);
-    set_source(a, 9'b111111111, -1, 3);
-    add_flow(b, out_row, 6);
-    set_source(b, len_mask(9), -1, 3);
-    add_flow(c, out_row + 1, 0);
-    set_source(c, 9'b111111111, -1, 3);
+    stream(a, out_row, 0, 9'b111111111, 3);
+    stream(b, out_row, 6, len_mask(9), 3);
+    stream(c, out_row + 1, 0, 9'b111111111, 3);
     wait_cycles(400);
 
     // The link goes down with the output idle, because a cut packet is the subject of another test
@@ -1808,10 +1784,7 @@ module tb_swout #(
     while (!(model.tx_open[out_row][0] < 0 && model.tx_open[out_row][6] < 0 &&
              cyc - last_tx[out_row] > 8)) begin
       @(posedge clk);
-      if (cyc - start > 2000) begin
-        model.error("output did not go idle");
-        finish_test();
-      end
+      if (cyc - start > 2000) abort_test("output did not go idle");
     end
     link_drv[out_row] = 1'b0;
     down_at = cyc;
@@ -1859,10 +1832,7 @@ module tb_swout #(
   task automatic test_credit_starve();
     int     out_row;
     int     big;
-    int     key;
-    int     id;
     int     timeout;
-    longint head;
     longint wait_max;
     longint start;
     start_test();
@@ -1876,8 +1846,7 @@ module tb_swout #(
     add_flow(big, out_row, 0);
     set_source(big, len_mask(9), 25, 2);
     for (int k = 1; k < 4; k++) begin
-      add_flow(input_at(k, 1), out_row, k);
-      set_source(input_at(k, 1), len_mask(1), -1, 2);
+      stream(input_at(k, 1), out_row, k, len_mask(1), 2);
     end
     set_sink(out_row, 6, 6, 3, 1);
     start = cyc;
@@ -1885,26 +1854,15 @@ module tb_swout #(
         big
     ) != 0 || model.row_outstanding[big][0] != 0) begin
       wait_cycles(16);
-      if (cyc - start > 60000) begin
-        model.error($sformatf(
-                    "9-flit packets starved: %0d of 25 delivered", stream_delivered(big, out_row, 0)
-                    ));
-        finish_test();
-      end
+      if (cyc - start > 60000)
+        abort_test($sformatf(
+                   "9-flit packets starved: %0d of 25 delivered", stream_delivered(big, out_row, 0)
+                   ));
     end
     wait_cycles(500);
     stop_sources();
     wait_quiet(20000, "credit starvation");
-    key = model.stream_key(big, out_row, 0);
-    wait_max = 0;
-    for (int k = 0; k < model.streams[key].size(); k++) begin
-      id = model.streams[key][k];
-      if (model.pkts[id].tx_cycle < 0) continue;
-      head = model.pkts[id].col_cycle;
-      if (k > 0 && model.pkts[model.streams[key][k-1]].tail_cycle > head)
-        head = model.pkts[model.streams[key][k-1]].tail_cycle;
-      if (model.pkts[id].tx_cycle - head > wait_max) wait_max = model.pkts[id].tx_cycle - head;
-    end
+    wait_max = head_wait_max(big, out_row, 0);
     metrics.push_back($sformatf(
                       "METRIC credit_starve long_packets_delivered=%0d/25 wait_max=%0d timeout=%0d drained=%0d",
                       stream_delivered(
@@ -1941,13 +1899,11 @@ module tb_swout #(
     links_up();
     a = input_at(1, 0);
     b = input_at(2, 1);
-    add_flow(a, out_row, 4);
-    set_source(a, len_mask(9), -1, 3);
+    stream(a, out_row, 4, len_mask(9), 3);
     wait_cycles(300);
     sink_stuck[out_row] = 1'b1;
     wait_cycles(50);
-    add_flow(b, out_row, 6);
-    set_source(b, len_mask(9), -1, 2);
+    stream(b, out_row, 6, len_mask(9), 2);
     wait_drain(out_row, 8'b0101_0000, 4 * timeout + 1000, "drain_idle_vc");
     wait_cycles(100);
     sink_stuck[out_row] = 1'b0;
@@ -2002,8 +1958,7 @@ module tb_swout #(
     start_drain_test(out_row, timeout);
     links_up();
     foreach (lows[k]) begin
-      add_flow(input_at(row, k == 2 ? 3 : k), out_row, lows[k]);
-      set_source(input_at(row, k == 2 ? 3 : k), len_mask(1), -1, 3);
+      stream(input_at(row, k == 2 ? 3 : k), out_row, lows[k], len_mask(1), 3);
     end
     wait_cycles(300);
 
@@ -2012,17 +1967,14 @@ module tb_swout #(
     // packets no started packet of it is left to reach the link.
     sink_stuck[out_row] = 1'b1;
     wait_cycles(timeout / 2);
-    add_flow(input_at(row, 2), out_row, high);
-    set_source(input_at(row, 2), len_mask(1), -1, 3);
+    stream(input_at(row, 2), out_row, high, len_mask(1), 3);
     start = cyc;
     do begin
       @(posedge clk);
       all_in = drain[out_row][high];
       foreach (lows[k]) all_in &= drain[out_row][lows[k]];
-      if (cyc - start > 4 * timeout + 1000) begin
-        model.error($sformatf("drain not entered on VCs 1, 2, 3 and 6 (drain %b)", drain[out_row]));
-        finish_test();
-      end
+      if (cyc - start > 4 * timeout + 1000)
+        abort_test($sformatf("drain not entered on VCs 1, 2, 3 and 6 (drain %b)", drain[out_row]));
     end while (!all_in);
     foreach (lows[k]) begin
       if (drain_rise[out_row][high] <= drain_rise[out_row][lows[k]])
@@ -2077,8 +2029,7 @@ module tb_swout #(
     inputs = '{input_at(0, 1), input_at(1, 3), input_at(3, 0)};
     vcs = '{0, 3, 7};
     foreach (inputs[k]) begin
-      add_flow(inputs[k], out_row, vcs[k]);
-      set_source(inputs[k], 9'b100010001, -1, 3);
+      stream(inputs[k], out_row, vcs[k], 9'b100010001, 3);
     end
     modes = '{OweNow, OweSpread, OweVc0Last, OweVc0First, OweLate, OweNow};
     maxes = '{15, 1, 4, 15, 15, 2};
@@ -2230,16 +2181,13 @@ module tb_swout #(
     sink_stuck[out_row] = 1'b1;
     links_up();
     foreach (vcs[k]) begin
-      add_flow(input_at(row, k), out_row, vcs[k]);
-      set_source(input_at(row, k), len_mask(1), -1, 3);
+      stream(input_at(row, k), out_row, vcs[k], len_mask(1), 3);
     end
     start = cyc;
     while (drain[out_row] == 0) begin
       @(posedge clk);
-      if (cyc - start > 4 * timeout + 1000) begin
-        model.error("no VC drained with the neighbor paying nothing");
-        finish_test();
-      end
+      if (cyc - start > 4 * timeout + 1000)
+        abort_test("no VC drained with the neighbor paying nothing");
     end
     foreach (vcs[k]) begin
       if (model.col_inflight[row][out_row][vcs[k]] < int'(VcDepth) - 1)
@@ -2366,10 +2314,7 @@ module tb_swout #(
         start = cyc;
         do begin
           @(posedge clk);
-          if (cyc - start > 500) begin
-            model.error("tx discard still busy 500 cycles after port reset");
-            finish_test();
-          end
+          if (cyc - start > 500) abort_test("tx discard still busy 500 cycles after port reset");
         end while (tx_busy[out_row]);
         link_drv[out_row] = 1'b1;
         wait_quiet(3000, "port_reset_sweep");
@@ -2465,10 +2410,8 @@ module tb_swout #(
         @(posedge clk);
         if (tx_busy[out_row] || (exit_log.size() != 0 && exit_log[$].cyc > quiet_from))
           quiet_from = cyc;
-        if (busy_log.size() > 4000) begin
-          model.error($sformatf("%s: tx discard still busy 4000 cycles after port reset", where));
-          finish_test();
-        end
+        if (busy_log.size() > 4000)
+          abort_test($sformatf("%s: tx discard still busy 4000 cycles after port reset", where));
       end
       exit_watch = -1;
       if (model.tx_flits[out_row] != sent_before)
@@ -2613,8 +2556,7 @@ module tb_swout #(
     out_row = 3 % NumRows;
     links_up();
     a = input_at(1, 1);
-    add_flow(a, out_row, 4);
-    set_source(a, len_mask(9), -1, 2);
+    stream(a, out_row, 4, len_mask(9), 2);
     drv_idle_pct[a] = 80;
     for (int k = 0; k < 8; k++) begin
       wait_cycles(50 + below(50));
@@ -2622,10 +2564,7 @@ module tb_swout #(
       while (!(model.tx_open[out_row][4] >= 0 && model.tx_next[out_row][4] >= 2 &&
                model.tx_next[out_row][4] <= 4)) begin
         @(posedge clk);
-        if (cyc - start > 3000) begin
-          model.error("no packet in flight to cut");
-          finish_test();
-        end
+        if (cyc - start > 3000) abort_test("no packet in flight to cut");
       end
       link_drv[out_row] = 1'b0;
       wait_cycles(2 + below(3));
@@ -2712,10 +2651,7 @@ module tb_swout #(
                     ));
       if (last_tx[out_row] >= up_at) model.error("a packet left ahead of the kept VC 7 packet");
       if (model.errors != 0) finish_test();
-      if (cyc - start > 4 * timeout + 1000) begin
-        model.error("the kept VC 7 packet never drained");
-        finish_test();
-      end
+      if (cyc - start > 4 * timeout + 1000) abort_test("the kept VC 7 packet never drained");
     end
     wait_cycles(2);
     last_return = last_return_at(out_row);
@@ -2880,8 +2816,7 @@ module tb_swout #(
     links_up();
     streams = '{input_at(0, 0), input_at(1, 1), input_at(2, 2)};
     foreach (streams[k]) begin
-      add_flow(streams[k], out_row, k / 2);
-      set_source(streams[k], len_mask(9), -1, 3);
+      stream(streams[k], out_row, k / 2, len_mask(9), 3);
     end
     wait_cycles(100);
     for (int k = 0; k < 4; k++) ids.push_back(inject(input_at(3, 3), out_row, 2, 9, 0));
@@ -3103,10 +3038,8 @@ module tb_swout #(
           out_row
       )) begin
         @(posedge clk);
-        if (cyc - start > 2000) begin
-          model.error($sformatf("%s: advertisement not paid within 2000 cycles", where));
-          finish_test();
-        end
+        if (cyc - start > 2000)
+          abort_test($sformatf("%s: advertisement not paid within 2000 cycles", where));
       end
       wait_cycles(8);
       check_credits_used(out_row, {where, ", advertisement paid"});
@@ -3114,17 +3047,14 @@ module tb_swout #(
       // Eight VCs fill the stalled neighbor
       sink_stuck[out_row] = 1'b1;
       for (int v = 0; v < NumVcs; v++) begin
-        add_flow(input_at(v, v / NumRows), out_row, v);
-        set_source(input_at(v, v / NumRows), 9'b111111111, -1, 3);
+        stream(input_at(v, v / NumRows), out_row, v, 9'b111111111, 3);
       end
       start = cyc;
       last_tx[out_row] = cyc;
       do begin
         @(posedge clk);
-        if (cyc - start > 20000) begin
-          model.error($sformatf("%s: the link still sends 20000 cycles into the stall", where));
-          finish_test();
-        end
+        if (cyc - start > 20000)
+          abort_test($sformatf("%s: the link still sends 20000 cycles into the stall", where));
       end while (cyc - last_tx[out_row] < 200);
       in_use = sink_in_use(out_row);
       slack  = (NumVcs + 1) * (MaxPktFlits - 1);
@@ -3188,8 +3118,7 @@ module tb_swout #(
     end
     links_up();
     for (int v = 0; v < NumVcs; v++) begin
-      add_flow(v % NumInputs, 0, v);
-      set_source(v % NumInputs, 9'b111111111, -1, 3);
+      stream(v % NumInputs, 0, v, 9'b111111111, 3);
     end
     weight_sum = 0.0;
     for (int t = 0; t < NumTrafficClasses; t++) begin
@@ -3257,10 +3186,8 @@ module tb_swout #(
   // Drives a DRAIN_CLEAR pulse of one VC in cycle when, as the monitor numbers cycles.
   task automatic clear_drain_in(int out_row, int vc, longint when);
     @(negedge clk);
-    if (cyc > when - 1) begin
-      model.error($sformatf("DRAIN_CLEAR for cycle %0d asked in cycle %0d", when, cyc));
-      finish_test();
-    end
+    if (cyc > when - 1)
+      abort_test($sformatf("DRAIN_CLEAR for cycle %0d asked in cycle %0d", when, cyc));
     while (cyc < when - 1) @(negedge clk);
     cfg_drv[out_row].drain_clear[vc] = 1'b1;
   endtask
@@ -3272,17 +3199,15 @@ module tb_swout #(
     forever begin
       @(negedge clk);
       if (cyc == clear_at - 1) cfg_drv[out_row].drain_clear[vc] = 1'b1;
-      if (cyc >= first && drain[out_row][vc] != (cyc >= rise_at)) begin
-        model.error($sformatf(
-                    "%s: VC %0d drain %0d in cycle %0d, rise expected in cycle %0d",
-                    where,
-                    vc,
-                    drain[out_row][vc],
-                    cyc,
-                    rise_at
-                    ));
-        finish_test();
-      end
+      if (cyc >= first && drain[out_row][vc] != (cyc >= rise_at))
+        abort_test($sformatf(
+                   "%s: VC %0d drain %0d in cycle %0d, rise expected in cycle %0d",
+                   where,
+                   vc,
+                   drain[out_row][vc],
+                   cyc,
+                   rise_at
+                   ));
       if (cyc >= rise_at) break;
     end
   endtask
@@ -3304,8 +3229,7 @@ module tb_swout #(
     start_drain_test(out_row, timeout);
     links_up();
     a = input_at(2, 1);
-    add_flow(a, out_row, vc);
-    set_source(a, 9'b111111111, -1, 3);
+    stream(a, out_row, vc, 9'b111111111, 3);
     probe_row = out_row;
     probe_vc  = vc;
     wait_cycles(300);
@@ -3390,12 +3314,9 @@ module tb_swout #(
     streamer = input_at(0, 1);
     late     = input_at(0, 2);
     other    = input_at(1, 0);
-    add_flow(drained, out_row, 0);
-    set_source(drained, len_mask(9), -1, 3);
-    add_flow(streamer, out_row, 1);
-    set_source(streamer, len_mask(9), -1, 3);
-    add_flow(other, out_row, 5);
-    set_source(other, len_mask(9), -1, 3);
+    stream(drained, out_row, 0, len_mask(9), 3);
+    stream(streamer, out_row, 1, len_mask(9), 3);
+    stream(other, out_row, 5, len_mask(9), 3);
     sink_keep[out_row][0] = 1'b1;
     wait_drain(out_row, 8'b0000_0001, 4 * timeout + 1000, "disc_turn");
     wait_cycles(300);
@@ -3573,8 +3494,7 @@ module tb_swout #(
     if (!$value$plusargs("test=%s", test_name)) test_name = "line_rate_9";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
-    rng_state = 32'h9E3779B9 ^ (seed * 32'h85EBCA6B);
-    if (rng_state == 0) rng_state = 1;
+    rng_state = seed_state(seed);
     max_cycles = 300000;
     model = new(NumRows, NumCols, MyCol, seed);
     case (test_name)

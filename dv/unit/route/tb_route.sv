@@ -863,6 +863,13 @@ module tb_route #(
     if (Build == BuildClos) clos_level_for(table_sel);
   endtask
 
+  // Empty tables, destinations split for one table and the default port layout
+  task automatic prepare_tables(int table_sel);
+    clear_tables();
+    split_for(table_sel);
+    default_layout();
+  endtask
+
   function automatic bit index_usable(int table_sel, int index);
     if (Build == BuildClos) return 1'b1;
     case (table_sel)
@@ -1201,9 +1208,7 @@ module tb_route #(
   task automatic test_unknown_dest();
     port_role_e roles[2];
     int         far;
-    clear_tables();
-    split_for(TableTerm);
-    default_layout();
+    prepare_tables(TableTerm);
     for (int i = 0; i < 32; i++) begin
       far = NumPorts + (i % (MaxPorts - NumPorts));
       case (i % 3)
@@ -1257,9 +1262,7 @@ module tb_route #(
   task automatic test_unknown_mixed();
     port_role_e roles[2];
     int         far;
-    clear_tables();
-    split_for(TableTerm);
-    default_layout();
+    prepare_tables(TableTerm);
     for (int i = 0; i < 32; i++) begin
       far = NumPorts + (i % (MaxPorts - NumPorts));
       if (i % 2 == 0) table_write(TableTerm, i, make_entry(1'b1, 1'b1, far, i % NumPorts));
@@ -1409,9 +1412,7 @@ module tb_route #(
     int passes[$];
     if (unordered) passes = '{0, 3};
     else passes = '{0, 1, 2};
-    clear_tables();
-    split_for(TableGroup);
-    default_layout();
+    prepare_tables(TableGroup);
     fill_two_candidate_tables(GroupEntries);
     for (int phase = 0; phase < 4; phase++) begin
       drain();
@@ -1624,9 +1625,7 @@ module tb_route #(
   endtask
 
   task automatic test_adaptive();
-    clear_tables();
-    split_for(TableGroup);
-    default_layout();
+    prepare_tables(TableGroup);
     fill_two_candidate_tables(64);
     gcfg.adaptive_en = 1'b1;
     if (Build == BuildDragonfly) adaptive_df();
@@ -1635,9 +1634,7 @@ module tb_route #(
 
   // ROLES OF PORTS THAT DO NOT EXIST
   task automatic test_phantom_roles();
-    clear_tables();
-    split_for(TableGroup);
-    default_layout();
+    prepare_tables(TableGroup);
     fill_two_candidate_tables(64);
     for (int p = NumPorts; p < MaxPorts; p++)
       gcfg.roles[p] = (Build == BuildDragonfly) ? RoleGlobal : RoleUp;
@@ -1758,9 +1755,7 @@ module tb_route #(
   task automatic test_reset_mid();
     int index;
     int stream;
-    clear_tables();
-    split_for(TableTerm);
-    default_layout();
+    prepare_tables(TableTerm);
     fill_direct_tables();
     use_input((Build == BuildDragonfly) ? RoleTerminal : RoleDown);
     for (int round = 0; round < 9; round++) begin

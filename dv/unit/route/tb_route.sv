@@ -8,6 +8,7 @@ module tb_route #(
 
   import okr_pkg::*;
   import okr_route_model_pkg::*;
+  import okr_unit_pkg::*;
 
   localparam int NumPorts = NumRows * NumCols;
 
@@ -111,10 +112,7 @@ module tb_route #(
   endfunction
 
   function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
+    return xorshift(rng_state);
   endfunction
 
   function automatic int below(int n);
@@ -521,26 +519,20 @@ module tb_route #(
   end
 
   // REPORT
-  final begin
-    if (!test_done)
-      $display(
-          "TEST FAILED %s: simulation stopped at cycle %0d before the test ended", test_name, cyc
-      );
-  end
+  final if (!test_done) report_stopped(test_name, cyc);
 
   function automatic void finish_test();
     if (test_done) return;
     test_done = 1'b1;
-    if (errors == 0) begin
-      $display(
-          "tb_route: %0d lookups, %0d corrected, %0d uncorrectable, %0d reads, %0d congestion checks, %0d cycles",
-          lookups_checked, corr_expected, uncorr_expected, reads_checked, cong_checks, cyc);
-      $display("TEST PASSED %s", test_name);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s: %s (%0d errors)", test_name, first_error, errors);
-      $fatal(1, "test failed");
-    end
+    report_result(test_name, errors, first_error, $sformatf(
+                  "tb_route: %0d lookups, %0d corrected, %0d uncorrectable, %0d reads, %0d congestion checks, %0d cycles",
+                  lookups_checked,
+                  corr_expected,
+                  uncorr_expected,
+                  reads_checked,
+                  cong_checks,
+                  cyc
+                  ));
   endfunction
 
   // DRIVERS
@@ -871,6 +863,13 @@ module tb_route #(
     if (Build == BuildClos) clos_level_for(table_sel);
   endtask
 
+  // Empty tables, destinations split for one table and the default port layout
+  task automatic prepare_tables(int table_sel);
+    clear_tables();
+    split_for(table_sel);
+    default_layout();
+  endtask
+
   function automatic bit index_usable(int table_sel, int index);
     if (Build == BuildClos) return 1'b1;
     case (table_sel)
@@ -1115,6 +1114,14 @@ module tb_route #(
     wait_cycles(2);
   endtask
 
+  // A lookup of one entry with a random level bit, traffic class and ordered bit
+  task automatic issue_at_level(int table_sel, int index, int level, int mclass);
+    issue(
+        make_req(
+        dest_for(table_sel, index, int'(rnd())), (below(2) << 2) | level, below(4), mclass, below(2)
+        ));
+  endtask
+
   task automatic roles_df();
     port_role_e roles  [3];
     int         levels;
@@ -1125,38 +1132,9 @@ module tb_route #(
       levels = (roles[k] == RoleLocal) ? 3 : (roles[k] == RoleGlobal) ? 2 : 1;
       for (int level = 0; level < levels; level++) begin
         for (int m = 0; m < 2; m++) begin
-          for (int out = 0; out < NumPorts; out++) begin
-            issue(make_req(
-                  dest_for(
-                      TableTerm, out, int'(rnd())
-                  ),
-                  (below(
-                      2
-                  ) << 2) | level,
-                  below(
-                      4
-                  ),
-                  m,
-                  below(
-                      2)
-                  ));
-          end
+          for (int out = 0; out < NumPorts; out++) issue_at_level(TableTerm, out, level, m);
           for (int s = 0; s < 4; s++) begin
-            if (s != int'(gcfg.my_switch))
-              issue(make_req(
-                    dest_for(
-                        TableSwitch, s, int'(rnd())
-                    ),
-                    (below(
-                        2
-                    ) << 2) | level,
-                    below(
-                        4
-                    ),
-                    m,
-                    below(
-                        2)
-                    ));
+            if (s != int'(gcfg.my_switch)) issue_at_level(TableSwitch, s, level, m);
           end
           for (int g = 0; g < 40; g++) begin
             mclass = below(2);
@@ -1184,31 +1162,14 @@ module tb_route #(
         use_input(roles[k]);
         gcfg.clos_level = level[1:0];
         for (int t = 0; t < NumPorts; t++)
-        issue(
-              make_req(compose('h12, 1, t, int'(rnd())), below(8), below(4), below(2), below(2)));
+        issue(make_req(compose('h12, 1, t, int'(rnd())), below(8), below(4), below(2), below(2)));
         for (int s = 0; s < 4; s++)
-        issue(
-              make_req(
-                  compose('h12, s, below(64), int'(rnd())), below(8), below(4), below(2), below(2))
-              );
+        issue(make_req(
+              compose('h12, s, below(64), int'(rnd())), below(8), below(4), below(2), below(2)));
         for (int g = 0; g < 24; g++)
-        issue(
-              make_req(
-                  compose(
-                      g, below(4), below(64), int'(rnd())
-                  ),
-                  below(
-                      8
-                  ),
-                  below(
-                      4
-                  ),
-                  below(
-                      2
-                  ),
-                  below(
-                      2))
-              );
+        issue(make_req(
+              compose(g, below(4), below(64), int'(rnd())), below(8), below(4), below(2), below(2)
+              ));
       end
     end
     drain();
@@ -1234,13 +1195,20 @@ module tb_route #(
   endtask
 
   // UNKNOWN DESTINATION
+  // Each candidate of the first 32 terminal entries that some request can choose
+  task automatic issue_term_entries(bit ordered);
+    route_req_t r;
+    for (int i = 0; i < 32; i++) begin
+      for (int want = 0; want < 2; want++) begin
+        if (find_req(TableTerm, i, want, ordered, r)) issue(r);
+      end
+    end
+  endtask
+
   task automatic test_unknown_dest();
     port_role_e roles[2];
-    route_req_t r;
     int         far;
-    clear_tables();
-    split_for(TableTerm);
-    default_layout();
+    prepare_tables(TableTerm);
     for (int i = 0; i < 32; i++) begin
       far = NumPorts + (i % (MaxPorts - NumPorts));
       case (i % 3)
@@ -1260,11 +1228,7 @@ module tb_route #(
       for (int pass = 0; pass < 3; pass++) begin
         drain();
         gcfg.adaptive_en = (pass == 2);
-        for (int i = 0; i < 32; i++) begin
-          for (int want = 0; want < 2; want++) begin
-            if (find_req(TableTerm, i, want, pass == 0, r)) issue(r);
-          end
-        end
+        issue_term_entries(pass == 0);
         if (Build == BuildDragonfly) begin
           // Group table, including an adaptive terminal input that must not go non-minimal
           for (int g = 0; g < 16; g++) begin
@@ -1297,11 +1261,8 @@ module tb_route #(
   // One candidate in range and the other not: only the chosen one decides.
   task automatic test_unknown_mixed();
     port_role_e roles[2];
-    route_req_t r;
     int         far;
-    clear_tables();
-    split_for(TableTerm);
-    default_layout();
+    prepare_tables(TableTerm);
     for (int i = 0; i < 32; i++) begin
       far = NumPorts + (i % (MaxPorts - NumPorts));
       if (i % 2 == 0) table_write(TableTerm, i, make_entry(1'b1, 1'b1, far, i % NumPorts));
@@ -1313,11 +1274,7 @@ module tb_route #(
     foreach (roles[k]) begin
       use_input(roles[k]);
       for (int pass = 0; pass < 2; pass++) begin
-        for (int i = 0; i < 32; i++) begin
-          for (int want = 0; want < 2; want++) begin
-            if (find_req(TableTerm, i, want, pass == 0, r)) issue(r);
-          end
-        end
+        issue_term_entries(pass == 0);
       end
     end
     drain();
@@ -1455,9 +1412,7 @@ module tb_route #(
     int passes[$];
     if (unordered) passes = '{0, 3};
     else passes = '{0, 1, 2};
-    clear_tables();
-    split_for(TableGroup);
-    default_layout();
+    prepare_tables(TableGroup);
     fill_two_candidate_tables(GroupEntries);
     for (int phase = 0; phase < 4; phase++) begin
       drain();
@@ -1670,9 +1625,7 @@ module tb_route #(
   endtask
 
   task automatic test_adaptive();
-    clear_tables();
-    split_for(TableGroup);
-    default_layout();
+    prepare_tables(TableGroup);
     fill_two_candidate_tables(64);
     gcfg.adaptive_en = 1'b1;
     if (Build == BuildDragonfly) adaptive_df();
@@ -1681,9 +1634,7 @@ module tb_route #(
 
   // ROLES OF PORTS THAT DO NOT EXIST
   task automatic test_phantom_roles();
-    clear_tables();
-    split_for(TableGroup);
-    default_layout();
+    prepare_tables(TableGroup);
     fill_two_candidate_tables(64);
     for (int p = NumPorts; p < MaxPorts; p++)
       gcfg.roles[p] = (Build == BuildDragonfly) ? RoleGlobal : RoleUp;
@@ -1786,8 +1737,7 @@ module tb_route #(
       end
       for (int n = 0; n < 100; n++) begin
         mclass = below(2);
-        issue(
-              make_req(random_dest(), legal_vc(mclass), below(4), mclass, below(3) == 0));
+        issue(make_req(random_dest(), legal_vc(mclass), below(4), mclass, below(3) == 0));
         if (below(3) == 0) wait_cycles(below(3));
         if (below(50) == 0 && cyc > last_commit + 20) begin
           commit();
@@ -1805,9 +1755,7 @@ module tb_route #(
   task automatic test_reset_mid();
     int index;
     int stream;
-    clear_tables();
-    split_for(TableTerm);
-    default_layout();
+    prepare_tables(TableTerm);
     fill_direct_tables();
     use_input((Build == BuildDragonfly) ? RoleTerminal : RoleDown);
     for (int round = 0; round < 9; round++) begin
@@ -1953,8 +1901,7 @@ module tb_route #(
     prev_cong = cong;
     if (!$value$plusargs("test=%s", test_name)) test_name = "roles";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state = 32'h9E3779B9 ^ (seed * 32'h85EBCA6B);
-    if (rng_state == 0) rng_state = 1;
+    rng_state = seed_state(seed);
     max_cycles = 400000;
     model = new(Build, NumRows, NumCols);
     model_self_test();

@@ -554,8 +554,8 @@ a request but never starve it.
      - A pick reads at most one packet, up to 9 flits. Cycles in which the
        read yields its bank to a write are not counted. A read yields only
        when no other bank has a free slot for the write
-     - ``pass_bound_a`` checks the picks. No check holds the figure in
-       cycles
+     - ``wait_bound_a`` counts exactly the cycles of the bound and holds
+       its count through yield cycles. ``pass_bound_a`` checks the picks
    * - Discard walker (``okr_inbuf_walker``), per input VC with a garbage list
      - ``NumVcs`` cycles
      - None. The walker frees one slot in every cycle

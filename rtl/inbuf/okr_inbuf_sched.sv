@@ -288,4 +288,40 @@ module okr_inbuf_sched
   `OKR_ASSERT(grant_cur_only_at_end_a, pick && grant_cur |-> rd_last_i)
   `OKR_ASSERT_KNOWN(rd_valid_known_a, rd_valid_o)
 
+`ifndef OKR_NO_ASSERT
+  // WAIT BOUND IN CYCLES
+  // Each of the QueueCount - 1 picks that may pass a waiting queue reads at most one packet,
+  // and the packet in the read register may still have MaxPktFlits - 1 flits to go.
+  localparam int unsigned WaitBound = MaxPktFlits * QueueCount;
+  localparam int unsigned WaitW = $clog2(WaitBound + 1);
+
+  logic [QueueCount-1:0] served;
+  logic [QueueCount-1:0][WaitW-1:0] wait_q;
+
+  always_comb begin
+    for (int q = 0; q < QueueCount; q++) begin
+      served[q] = issue && issue_queue == QueueIdxW'(q);
+    end
+  end
+
+  // A yield cycle holds the count, because the scheduler holds its state then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int q = 0; q < QueueCount; q++) begin
+        if (!req[q] || (served[q] && !yield_i)) begin
+          wait_q[q] <= '0;
+        end else if (!yield_i && wait_q[q] != WaitW'(WaitBound)) begin
+          wait_q[q] <= wait_q[q] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < QueueCount; q++) begin : gen_wait_checks
+    `OKR_ASSERT(wait_bound_a, 32'(wait_q[q]) < WaitBound)
+  end
+`endif
+
 endmodule

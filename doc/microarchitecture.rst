@@ -593,9 +593,11 @@ a request but never starve it.
        start at its head
      - ``NumRows`` cycles in which the VC can take a claim
      - Counted are the cycles in which the VC is not in drain and its head
-       slot is free, or its head has started and its next slot is free
-     - ``pass_bound_a``, which restarts in every cycle the VC cannot take a
-       claim. No check spans such a cycle
+       slot is free, or its head has started or is discarding and its next
+       slot is free. The head is taken as this cycle's link-down and port
+       reset leave it
+     - ``claim_bound_a`` counts exactly the cycles of the bound and holds its
+       count through the other cycles
    * - Shared-pool waiter, per VC whose start does not fit
      - ``NumVcs`` - 1 other waiters
      - The start keeps not fitting and is not held by the tx queue

@@ -300,4 +300,31 @@ module okr_out_vc_alloc #(
   `OKR_ASSERT(first_once_a, link_grant_i && !last_o |=> !first_o)
   `OKR_ASSERT(claim_room_a, (|claim_o) |-> !next_q.valid)
 
+`ifndef OKR_NO_ASSERT
+  // CLAIM WAIT BOUND
+  // The count holds through cycles in which the VC cannot take a claim, which pass_bound_a of
+  // u_claim_arb cannot do because its request drops in them.
+  localparam int unsigned ClaimW = $clog2(NumRows + 1);
+
+  logic [NumRows-1:0][ClaimW-1:0] claim_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_wait_q <= '0;
+    end else begin
+      for (int r = 0; r < NumRows; r++) begin
+        if (!start_vis_i[r] || claim_o[r]) begin
+          claim_wait_q[r] <= '0;
+        end else if (can_claim && claim_wait_q[r] != ClaimW'(NumRows)) begin
+          claim_wait_q[r] <= claim_wait_q[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NumRows; r++) begin : gen_claim_checks
+    `OKR_ASSERT(claim_bound_a, 32'(claim_wait_q[r]) < NumRows)
+  end
+`endif
+
 endmodule

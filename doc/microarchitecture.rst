@@ -544,7 +544,9 @@ a request but never starve it.
      - ``NumVcs`` cycles
      - Cycles taken by a forced discard are not counted. An upstream that
        sends a first flit that cuts an open packet in every cycle holds the
-       arbiter for as long as it does so
+       arbiter for as long as it does so. The good packets that wait on a
+       held discard in their VC's order wait as long (input buffer test
+       ``disc_flood``, and README, Known issues)
      - ``pass_bound_a``. It counts exactly the cycles of the bound
    * - Input buffer scheduler (``okr_inbuf_sched``), per queue with a packet
        at its head and a row credit

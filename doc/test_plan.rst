@@ -958,6 +958,14 @@ test runs in both builds on seed 1.
        with 28 slots held behind a stalled column. ``ready_o`` must be low in
        every cycle up to the first one with the flag low, and high from the
        cycle after it, with the held slots still in the buffer.
+   * - ``disc_flood``
+     - One VC gets a first flit in every cycle for 600 cycles, each cutting
+       the open packet before it. Meanwhile another VC holds a good 1-flit
+       packet, first behind a packet with a failed route result, then ahead
+       of a packet cut by poison whose discard is pending. Each good packet
+       must be released within 64 cycles of its header. Every packet is
+       counted and the buffer drains. Listed as ``xfail``
+       (README, Known issues).
 
 Route unit tests
 ----------------

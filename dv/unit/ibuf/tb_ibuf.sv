@@ -2198,6 +2198,94 @@ module tb_ibuf #(
     final_checks("packet_sched");
   endtask
 
+  // DISCARD BESIDE A TRUNCATION FLOOD
+  // VC a gets a first flit in every cycle, each cutting the open packet before it, while VC b
+  // holds a good packet behind a discard that waits for the discard port. The good packet must
+  // leave within FloodHoldLimit cycles of its header, a limit far above its delay without the
+  // flood and far below the flood's length.
+  localparam int FloodFlits = 600;
+  localparam int FloodLead = 50;
+  localparam int FloodHoldLimit = 64;
+  localparam logic [19:0] FloodFailDest = 20'h00700;
+
+  task automatic flood(int vc, int count);
+    pkt_spec_t p;
+    for (int i = 0; i < count; i++) begin
+      p = spec(vc, DestBase + 20'(i % 16), 2);
+      p.sent = 1;
+      enqueue(p);
+    end
+  endtask
+
+  function automatic longint flood_hold(int vc, logic [19:0] dest, longint after);
+    foreach (model.all_pkts[i]) begin
+      if (model.all_pkts[i].vc == vc && model.all_pkts[i].hdr[19:0] == dest &&
+          model.all_pkts[i].hdr_cycle >= after) begin
+        if (!model.all_pkts[i].released) return -1;
+        return model.all_pkts[i].rel_cycle - model.all_pkts[i].hdr_cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic test_disc_flood();
+    pkt_spec_t p;
+    int        a;
+    int        b;
+    longint    phase_start;
+    longint    hold_failed;
+    longint    hold_pending;
+    start_test(default_cfg());
+    a = legal_vc(0);
+    b = legal_vc(1);
+    set_route(FloodFailDest, 1'b0, 0, 0, 0, CauseUnknownDest);
+    strict_order = 1'b1;
+
+    // A failed packet heads VC b, with a good one behind it
+    phase_start  = cyc;
+    enqueue(spec(b, FloodFailDest, 1));
+    enqueue(spec(b, DestBase + 20'h20, 1));
+    flood(a, FloodFlits);
+    wait_quiet(FloodFlits * 4 + 1000, "disc_flood failed head");
+    hold_failed = flood_hold(b, DestBase + 20'h20, phase_start);
+
+    // A good packet heads VC b, with an open discard pending behind it. The flood starts
+    // first, so that no cycle without a cut follows the poisoned flit.
+    phase_start = cyc;
+    flood(a, FloodLead);
+    enqueue(spec(b, DestBase + 20'h21, 1));
+    p = spec(b, DestBase + 20'h22, 2);
+    p.poison_at = 1;
+    enqueue(p);
+    flood(a, FloodFlits - FloodLead);
+    wait_quiet(FloodFlits * 4 + 1000, "disc_flood pending discard");
+    hold_pending = flood_hold(b, DestBase + 20'h21, phase_start);
+    strict_order = 1'b0;
+    expect_only(CauseTruncation, 2 * FloodFlits, CauseUnknownDest, 1, CausePoison, 1);
+    expect_released(2);
+    final_checks("disc_flood");
+
+    metrics.push_back($sformatf(
+                      "METRIC disc_flood flood=%0d hold_behind_failed=%0d hold_before_pending=%0d limit=%0d",
+                      FloodFlits,
+                      hold_failed,
+                      hold_pending,
+                      FloodHoldLimit
+                      ));
+    if (hold_failed < 0 || hold_failed > FloodHoldLimit)
+      model.error($sformatf(
+                  "disc_flood: good packet behind a failed one left %0d cycles after its header, limit %0d",
+                  hold_failed,
+                  FloodHoldLimit
+                  ));
+    if (hold_pending < 0 || hold_pending > FloodHoldLimit)
+      model.error($sformatf(
+                  "disc_flood: good packet before a pending discard left %0d cycles after its header, limit %0d",
+                  hold_pending,
+                  FloodHoldLimit
+                  ));
+  endtask
+
   // ZERO-LOAD TIMING
   task automatic test_latency();
     longint t0;
@@ -2634,6 +2722,7 @@ module tb_ibuf #(
       "open_long":        test_open_long();
       "packet_sched":     test_packet_sched();
       "ready_after_discard": test_ready_after_discard();
+      "disc_flood":          test_disc_flood();
       default:            model.error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -144,8 +144,8 @@ output load.
 
 ## Known issues
 
-Three tests in `dv/tests.list` are marked `xfail`: the switch and output
-test `disc_turn` in both builds and `wdog_neighbor` seed 20 of the dragonfly
+Three tests in `dv/tests.list` are marked `xfail`: the input buffer test
+`disc_flood` in both builds and `wdog_neighbor` seed 20 of the dragonfly
 build (both below). None in `dv/accept.list` is. Each issue below gives its
 reason, and the sign-off notes give the runs behind it.
 
@@ -158,13 +158,16 @@ reason, and the sign-off notes give the runs behind it.
   0, VC 5 in row 1) shows the VC 3 packet undelivered after 2,000 cycles
   against a bound of 136. The grant-bound assertions restart their counts
   when the request drops in the masked cycle, so none fires.
-- Some grant bounds and proved properties have no simulation check. The
-  bound of the input buffer's 64-queue scheduler in cycles is not checked
-  (only its 63 picks), the output VC claim's count restarts whenever the VC
-  cannot take a claim, and the ingress discard arbiter has no bound while an
-  upstream sends a packet-cutting first flit every cycle (microarchitecture
-  notes, Grant bounds). The proved properties without a simulation twin are
-  listed in the sign-off notes (Formal).
+- An upstream that sends a first flit cutting an open packet in every cycle
+  holds the ingress discard arbiter for as long as it does so, because each
+  cut takes the discard port in its own cycle (microarchitecture notes,
+  Grant bounds). A good packet of another input VC that waits behind a
+  failed packet, or ahead of a pending discard of its VC, is held as long.
+  Nothing is lost, and the held discards go ahead within `NumVcs` cycles of
+  the first cycle without a cut. `disc_flood` shows a good packet held 602
+  and 554 cycles by a 600-cycle flood, against its limit of 64.
+- Some proved properties have no simulation check. The proved properties
+  without a simulation twin are listed in the sign-off notes (Formal).
 
 - The three companion blocks of the requirements (the link layer with FEC and
   selective replay, the in-network reduction engine, and the NIC-side

@@ -544,7 +544,9 @@ a request but never starve it.
      - ``NumVcs`` cycles
      - Cycles taken by a forced discard are not counted. An upstream that
        sends a first flit that cuts an open packet in every cycle holds the
-       arbiter for as long as it does so
+       arbiter for as long as it does so. The good packets that wait on a
+       held discard in their VC's order wait as long (input buffer test
+       ``disc_flood``, and README, Known issues)
      - ``pass_bound_a``. It counts exactly the cycles of the bound
    * - Input buffer scheduler (``okr_inbuf_sched``), per queue with a packet
        at its head and a row credit
@@ -554,8 +556,8 @@ a request but never starve it.
      - A pick reads at most one packet, up to 9 flits. Cycles in which the
        read yields its bank to a write are not counted. A read yields only
        when no other bank has a free slot for the write
-     - ``pass_bound_a`` checks the picks. No check holds the figure in
-       cycles
+     - ``wait_bound_a`` counts exactly the cycles of the bound and holds
+       its count through yield cycles. ``pass_bound_a`` checks the picks
    * - Discard walker (``okr_inbuf_walker``), per input VC with a garbage list
      - ``NumVcs`` cycles
      - None. The walker frees one slot in every cycle
@@ -593,9 +595,11 @@ a request but never starve it.
        start at its head
      - ``NumRows`` cycles in which the VC can take a claim
      - Counted are the cycles in which the VC is not in drain and its head
-       slot is free, or its head has started and its next slot is free
-     - ``pass_bound_a``, which restarts in every cycle the VC cannot take a
-       claim. No check spans such a cycle
+       slot is free, or its head has started or is discarding and its next
+       slot is free. The head is taken as this cycle's link-down and port
+       reset leave it
+     - ``claim_bound_a`` counts exactly the cycles of the bound and holds its
+       count through the other cycles
    * - Shared-pool waiter, per VC whose start does not fit
      - ``NumVcs`` - 1 other waiters
      - The start keeps not fitting and is not held by the tx queue

@@ -12,7 +12,7 @@ advertises a session's credits at link-up, and those marked R5 from a read of
 the RTL, the testbench and the results after the radix-64 acceptance runs. The
 cases marked R6 come from a read of the port reset rules, the assertions, the
 reset constraints and the test builds after the tx session change. The case
-marked R7 was found by a directed test written against the grant bound table of
+marked R7 were found by directed tests written against the grant bound table of
 the microarchitecture notes. The R3 to R7 cases are fixed in the specification
 and the RTL unless the Fix column says otherwise.
 
@@ -542,3 +542,16 @@ case yet, the column says so.
      - Switch and output test ``disc_turn`` (both builds, fails on the old
        RTL with the VC 3 packet undelivered after 2,000 cycles), ``make
        formal`` tasks ``link_arb:df_bound`` and ``link_arb:clos_bound``
+   * - R7-2
+     - Input VC b holds a failed packet and then a good one. The upstream
+       then sends a first flit on VC a in every cycle, each cutting the open
+       packet before it. Every cut takes the input buffer's discard port in
+       its own cycle, so VC b's discard, and the good packet behind it, wait
+       for as long as the cuts go on. Nothing is lost, and the wait ends
+       within ``NumVcs`` cycles of the first cycle without a cut.
+     - low
+     - None yet. The wait is stated in the grant bound table. A fix would
+       keep each cut chain aside per input VC (a head and a tail pointer)
+       and send it through the discard arbiter like any pending discard.
+     - Input buffer test ``disc_flood`` (both builds, listed ``xfail``), which
+       holds a good packet 602 and 554 cycles behind a 600-cycle flood

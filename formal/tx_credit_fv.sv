@@ -19,14 +19,28 @@ module okr_tx_credit_fv
   localparam int unsigned AvailW = 10;
   localparam int unsigned CountW = 12;
 
-  // The pool sizes are fixed per task at small values. With them symbolic the solvers did not
-  // finish, and the pool task did not finish in 600 seconds at the reset sizes (9 and 184)
-  // or at the largest (255 and 511).
+  // The pool sizes are fixed per task. With them symbolic the pool and conservation tasks
+  // did not finish, and only the VC task, which has no pool invariant, takes them free.
   logic [7:0] ds_reserve_i;
   logic [OccW-1:0] ds_shared_i;
 
+`ifdef FV_ANY_POOL
+  // Free sizes, held for the whole run. The registers have no reset or initial value, so
+  // the solver picks them. An anyconst attribute is not kept by the slang front end.
+  logic [7:0] any_reserve_q;
+  logic [OccW-1:0] any_shared_q;
+
+  always_ff @(posedge clk_i) begin
+    any_reserve_q <= any_reserve_q;
+    any_shared_q  <= any_shared_q;
+  end
+
+  assign ds_reserve_i = any_reserve_q;
+  assign ds_shared_i = any_shared_q;
+`else
   assign ds_reserve_i = 8'(Reserve);
   assign ds_shared_i = OccW'(Shared);
+`endif
 
   // RESET
   // The initial value is formal-only. It holds reset in the first cycle and never again.
@@ -238,11 +252,18 @@ module okr_tx_credit_fv
     end
   end
 
-  start_length_h:
-  assert property (@(posedge clk_i) !rst_ni || !u_dut.last_valid_q
-                   || (u_dut.last_len_q != '0 && u_dut.last_len_q <= AvailW'(MaxPktFlits)
-                       && u_dut.last_shared_q <= u_dut.last_len_q));
-  no_carry_h: assert property (@(posedge clk_i) !rst_ni || no_carry == '1);
+  logic start_length_ok;
+  logic no_carry_ok;
+
+  assign start_length_ok = !rst_ni || !u_dut.last_valid_q
+      || (u_dut.last_len_q != '0 && u_dut.last_len_q <= AvailW'(MaxPktFlits)
+          && u_dut.last_shared_q <= u_dut.last_len_q);
+  assign no_carry_ok = !rst_ni || no_carry == '1;
+
+`ifndef FV_POOL
+  start_length_h: assert property (@(posedge clk_i) start_length_ok);
+  no_carry_h: assert property (@(posedge clk_i) no_carry_ok);
+`endif
 
   // The reserve left to a VC never exceeds what it has, so a start within the reserve fits.
   logic [NumVcs-1:0] reserve_in_avail;
@@ -254,11 +275,200 @@ module okr_tx_credit_fv
   end
 
 `ifdef FV_POOL
-  reserve_avail_p:
-  assert property (@(posedge clk_i) !rst_ni || !accept || reserve_in_avail == '1);
-  unit_shared_p:
-  assert property (@(posedge clk_i) !rst_ni || !accept
-                   || u_dut.shared_used <= (AvailW + VcW)'(ds_shared_i));
+  // SUMS OVER THE VCS
+  // The pool bound needs the shared use of the next cycle to exceed this cycle's by at most
+  // the shared part of the start, and each VC's shared part to be within the shared use.
+  // Stated on the whole sums neither finished at the reset pool sizes, so the sums module
+  // builds them as chains of partial sums, and its own task proves the chains for any
+  // inputs. The VC task proves what the chains need of one VC at a time, for any pool
+  // size, and ties the chains to the unit's sums.
+  localparam int unsigned PoolSumW = AvailW + VcW + 2;
+
+  logic [NumVcs-1:0][  AvailW:0] next_started;
+  logic [NumVcs-1:0][AvailW-1:0] next_shared;
+  logic [NumVcs-1:0][AvailW-1:0] shared_part;
+  logic [  AvailW-1:0]           grant_shared;
+  logic                          started_carry;
+  logic [NumVcs-1:0]             vc_ok;
+  logic                          sums_ok;
+  logic [PoolSumW-1:0]           shared_sum;
+  logic [PoolSumW-1:0]           next_sum;
+
+  // Taken into local signals, because the hierarchical names do not reach a port here.
+  always_comb begin
+    shared_part = u_dut.shared_part;
+    grant_shared = u_dut.grant_shared;
+    started_carry = 1'b0;
+    for (int v = 0; v < NumVcs; v++) begin
+      next_started[v] = {1'b0, u_dut.out_next[v][AvailW-1:0]};
+      if (start_grant_i[v]) begin
+        next_started[v] = next_started[v] + {1'b0, AvailW'(start_len_i[v])};
+      end
+      if (next_started[v][AvailW-1:0] > AvailW'(ds_reserve_i)) begin
+        next_shared[v] = next_started[v][AvailW-1:0] - AvailW'(ds_reserve_i);
+      end else begin
+        next_shared[v] = '0;
+      end
+      started_carry |= next_started[v][AvailW] || u_dut.out_started[v][AvailW];
+    end
+  end
+
+  okr_tx_pool_sums_fv #(
+      .AvailW(AvailW)
+  ) u_sums (
+      .clk_i         (clk_i),
+      .shared_part_i (shared_part),
+      .next_shared_i (next_shared),
+      .start_grant_i (start_grant_i),
+      .grant_shared_i(grant_shared),
+      .vc_ok_o       (vc_ok),
+      .sums_ok_o     (sums_ok),
+      .shared_sum_o  (shared_sum),
+      .next_sum_o    (next_sum)
+  );
+
+  // The next sum is the shared use of the next cycle unless the link reloads or a count
+  // carries.
+  logic                next_valid_q;
+  logic [PoolSumW-1:0] next_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      next_sum_q   <= '0;
+    end else begin
+      next_valid_q <= !reload && !started_carry;
+      next_sum_q   <= next_sum;
+    end
+  end
+
+  logic sums_tied;
+
+  assign sums_tied = vc_ok == '1 && shared_sum == PoolSumW'(u_dut.shared_used)
+      && (!next_valid_q || shared_sum == next_sum_q);
+
+`ifdef FV_TX_VC
+  vc_step_p: assert property (@(posedge clk_i) !rst_ni || reload || started_carry || sums_tied);
+`else
+  // Proved by the VC task, and by the sums task for any inputs.
+  vc_step_m: assume property (@(posedge clk_i) !rst_ni || reload || started_carry || sums_tied);
+  sums_m: assume property (@(posedge clk_i) sums_ok);
+
+  // The available figure never exceeds what the present counts give, both figures of a VC
+  // differ by the same shared part, a start in the register takes no more of the pool than
+  // that part, and no VC holds more than its reserve and the whole pool.
+  logic [NumVcs-1:0] avail_bound;
+  logic [NumVcs-1:0] shared_even;
+  logic [NumVcs-1:0] vc_bound;
+  logic [AvailW-1:0] shared_left;
+
+  always_comb begin
+    shared_left = u_dut.avail_q[0] - u_dut.reserve_q[0];
+    for (int v = 0; v < NumVcs; v++) begin
+      avail_bound[v] = avail[v] <= u_dut.avail_d[v];
+      shared_even[v] = u_dut.avail_q[v] >= u_dut.reserve_q[v]
+          && u_dut.avail_q[v] - u_dut.reserve_q[v] == shared_left;
+      vc_bound[v] = u_dut.out_started[v]
+          <= (AvailW + 1)'(ds_reserve_i) + (AvailW + 1)'(ds_shared_i);
+    end
+  end
+
+  logic unit_shared_ok;
+  logic vc_bound_ok;
+  logic avail_bound_ok;
+  logic shared_even_ok;
+  logic last_shared_ok;
+  logic reserve_avail_ok;
+
+  assign unit_shared_ok = !rst_ni || !accept
+      || u_dut.shared_used <= (AvailW + VcW)'(ds_shared_i);
+  assign vc_bound_ok = !rst_ni || vc_bound == '1;
+  assign avail_bound_ok = !rst_ni || !accept || avail_bound == '1;
+  assign shared_even_ok = !rst_ni || shared_even == '1;
+  assign last_shared_ok = !rst_ni || !accept || !u_dut.last_valid_q
+      || u_dut.last_shared_q <= shared_left;
+  assign reserve_avail_ok = !rst_ni || !accept || reserve_in_avail == '1;
+
+  // The shared pool left never falls by more than the shared part of the previous start.
+  logic [AvailW-1:0] shared_free_q;
+  logic              free_valid_q;
+  logic              free_step_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_free_q <= '0;
+      free_valid_q  <= 1'b0;
+    end else begin
+      shared_free_q <= u_dut.shared_free;
+      free_valid_q  <= accept;
+    end
+  end
+
+  assign free_step_ok = !rst_ni || !accept || !free_valid_q
+      || (AvailW + 1)'(u_dut.shared_free) + (AvailW + 1)'(u_dut.last_shared_q)
+         >= (AvailW + 1)'(shared_free_q);
+
+  // PROOF GROUPS
+  // At the reset and largest pool sizes the pool task is split into four tasks, one per group of
+  // properties (the available bound of VCs 0 to 3 and of VCs 4 to 7 are groups of their
+  // own). Each proves its own group, and takes as given the groups before it up to the
+  // checked cycle and the groups after it up to the cycle before. By induction over
+  // cycles, and over the groups within a cycle, all groups hold in every cycle. sby
+  // applies a clocked assumption one cycle later than the values a clocked assertion
+  // checks, so the groups before go through one register and the groups after through
+  // two. Group 0 is the whole task.
+`ifdef FV_POOL_GROUP
+  localparam int unsigned PoolGroup = `FV_POOL_GROUP;
+`else
+  localparam int unsigned PoolGroup = 0;
+`endif
+  localparam int unsigned GroupCount = 4;
+
+  logic [GroupCount-1:0] group_ok;
+  logic [GroupCount-1:0] group_ok_q = '1;  // formal-only initial values
+  logic [GroupCount-1:0] group_ok_qq = '1;
+
+  assign group_ok[0] = unit_shared_ok && vc_bound_ok && no_carry_ok && free_step_ok;
+  assign group_ok[1] = !rst_ni || !accept || avail_bound[3:0] == '1;
+  assign group_ok[2] = !rst_ni || !accept || avail_bound[7:4] == '1;
+  assign group_ok[3] = shared_even_ok && last_shared_ok && reserve_avail_ok && start_length_ok;
+
+  always_ff @(posedge clk_i) begin
+    group_ok_q  <= group_ok;
+    group_ok_qq <= group_ok_q;
+  end
+
+  for (genvar g = 0; g < GroupCount; g++) begin : gen_group
+    if (PoolGroup != 0 && g + 1 < PoolGroup) begin : gen_before
+      group_m: assume property (@(posedge clk_i) group_ok_q[g]);
+    end
+    if (PoolGroup != 0 && g + 1 > PoolGroup) begin : gen_after
+      group_m: assume property (@(posedge clk_i) group_ok_qq[g]);
+    end
+  end
+
+  if (PoolGroup == 0 || PoolGroup == 1) begin : gen_group_1
+    unit_shared_p: assert property (@(posedge clk_i) unit_shared_ok);
+    vc_bound_h: assert property (@(posedge clk_i) vc_bound_ok);
+    no_carry_h: assert property (@(posedge clk_i) no_carry_ok);
+    free_step_h: assert property (@(posedge clk_i) free_step_ok);
+  end
+  if (PoolGroup == 0) begin : gen_group_2
+    avail_bound_h: assert property (@(posedge clk_i) avail_bound_ok);
+  end
+  if (PoolGroup == 2) begin : gen_group_2_low
+    avail_bound_h: assert property (@(posedge clk_i) group_ok[1]);
+  end
+  if (PoolGroup == 3) begin : gen_group_2_high
+    avail_bound_h: assert property (@(posedge clk_i) group_ok[2]);
+  end
+  if (PoolGroup == 0 || PoolGroup == 4) begin : gen_group_3
+    shared_even_h: assert property (@(posedge clk_i) shared_even_ok);
+    last_shared_h: assert property (@(posedge clk_i) last_shared_ok);
+    reserve_avail_p: assert property (@(posedge clk_i) reserve_avail_ok);
+    start_length_h: assert property (@(posedge clk_i) start_length_ok);
+  end
+`endif
 `else
   unit_shared_m:
   assume property (@(posedge clk_i) !rst_ni || !accept

@@ -177,10 +177,26 @@ The tasks of ``make formal`` run at radix 4 with these depths and reductions:
        than the VC's available credits (given the reserve bound of
        ``tx_credit:pool``).
      - 3
-   * - ``tx_credit:pool`` (3 pool sizes)
+   * - ``tx_credit:pool`` (3 small pool sizes)
      - Outstanding credits beyond the reserve never exceed the shared pool,
        and the reserve left to a VC never exceeds its available credits.
      - 4
+   * - ``tx_credit:pool`` at 9 and 184, and at 255 and 511 (four tasks each:
+       ``_shared``, ``_low``, ``_high``, ``_even``)
+     - The same pool bound at the reset sizes and at the largest, split into
+       four groups of properties (Tx credit tasks below).
+     - 2
+   * - ``tx_credit:sums_parts``, ``tx_credit:sums_terms``
+     - For any inputs, the partial sums of the pool sums module keep their
+       relations from k VCs to k+1: the next cycle's shared use within this
+       cycle's plus the start's shared part, and each VC's shared part within
+       the shared use.
+     - 1
+   * - ``tx_credit:vc_steps``
+     - For any pool size, each VC's shared part of the next cycle is within
+       its present one plus the start's, and the partial sums equal the
+       unit's shared use in this cycle and in the next.
+     - 2
    * - ``tx_credit:conservation`` (3 pool sizes)
      - Outstanding equals unsent plus held downstream plus still owed plus
        returning, and the downstream's pool and buffer with its residue never
@@ -195,7 +211,22 @@ The tasks of ``make formal`` run at radix 4 with these depths and reductions:
      - 2
    * - ``rx_credit:residue``
      - Owed credits equal the payable count plus the residue once the payable
-       count is loaded (writes assumed to find a free slot).
+       count is loaded, given the free-slot property of ``rx_credit:free_slot``.
+     - 2
+   * - ``rx_credit:free_slot``
+     - A write that the accounting allows finds a free slot in the buffer
+       (held flits plus residue below 256), given the owed-residue property
+       up to the checked cycle and the facts of the two tasks below.
+     - 2
+   * - ``rx_credit:free_slot_counts``
+     - The accounting's count of each VC equals the held, owed, paid and
+       freed credits, it and the owed counts stay within their bounds and sit
+       at the session's load outside a session, the shared count matches the
+       VCs, and the accounting is full in the start cycle.
+     - 2
+   * - ``rx_credit:free_slot_sums``, ``rx_credit:free_slot_split``
+     - The relations between the partial sums over the VCs that the two tasks
+       above take as given, for no VCs and from k VCs to k+1.
      - 2
    * - ``rx_credit:pool``
      - No overrun from an upstream that keeps the same accounting, shared
@@ -291,14 +322,18 @@ are listed only where the RTL states them too.
        ``link_seen_p``, and the exact match of the session registers with the
        harness's session model. They tie the port to that model, which the RTL
        has no copy of
-   * - ``tx_credit:pool`` (3 pool sizes)
-     - ``okr_tx_credit`` ``shared_limit_a`` (``unit_shared_p``) and
-       ``out_range_a`` (``no_carry_h``), ``okr_out_vc_alloc``
+   * - ``tx_credit:pool`` (all 5 pool sizes)
+     - ``okr_tx_credit`` ``shared_limit_a`` (``unit_shared_p``),
+       ``out_range_a`` (``no_carry_h``) and ``out_limit_a`` (``vc_bound_h``,
+       while the session is accepted), ``okr_out_vc_alloc``
        ``reserve_in_avail_a`` (``reserve_avail_p``, checked while the
        session is active and port reset clear, so not in the first cycle of
        port reset)
-     - None. Simulation runs these at the pool sizes of the tests, the proof
-       at three small pairs
+     - None. Simulation runs these at the pool sizes of the tests
+   * - ``tx_credit:sums_parts``, ``tx_credit:sums_terms``, ``tx_credit:vc_steps``
+     - None needed
+     - Relations of the harness's own partial sums, and their tie to the
+       unit's sum, which the RTL computes in one expression
    * - ``tx_credit:conservation`` (3 pool sizes)
      - ``okr_tx_credit`` ``out_conserved_a`` and ``excess_clipped_a``: the
        outstanding count equals the load plus the starts less the clipped
@@ -322,6 +357,28 @@ are listed only where the RTL states them too.
      - ``okr_rx_credit`` ``owed_is_payable_plus_residue_a``
        (``owed_residue_p``) and ``payable_within_owed_a``
      - None
+   * - ``rx_credit:free_slot``
+     - ``okr_inbuf`` ``write_has_slot_a`` (a write finds a free slot in the
+       buffer itself)
+     - ``free_slot_p`` is stated on the harness's buffer model (held flits
+       and residue), which the RTL has no copy of
+   * - ``rx_credit:free_slot_counts``
+     - ``okr_rx_acct`` ``used_bound_a`` (``used_bound_h``),
+       ``full_outside_session_a`` (``acct_idle_h``, in part),
+       ``shared_matches_vcs_a`` and ``shared_bound_a`` (``shared_h``),
+       ``okr_rx_credit`` ``owed_bound_a`` (``owed_range_h``), ``okr_ingress``
+       ``nothing_free_at_start_a`` (``start_full_p``)
+     - ``used_h`` and ``held_total_h`` compare the accounting with the
+       harness's buffer model. ``owed_idle_h`` (owed counts at their load and
+       nothing being paid outside a session) has no assertion
+   * - ``rx_credit:free_slot_sums``, ``rx_credit:free_slot_split``
+     - None needed
+     - Relations of the harness's own partial sums. ``base_shared_p`` ties
+       them to the accounting's own sum, which ``base_shared_bound_a`` bounds
+   * - ``rx_credit:free_slot_cover``
+     - None needed
+     - A cover task. It shows that the free-slot task admits a write while
+       a residue is held
    * - ``rx_credit:pool``
      - ``okr_rx_acct`` ``shared_bound_a`` (``shared_pool_p``) and
        ``shared_matches_vcs_a`` (``shared_h``), ``okr_ingress``
@@ -374,7 +431,7 @@ are listed only where the RTL states them too.
 Rx credit tasks
 ~~~~~~~~~~~~~~~
 
-The four rx credit tasks share one model of the upstream and the buffer. The
+The rx credit tasks share one model of the upstream and the buffer. The
 buffer model keeps the flits of the session per VC and in total, and the
 residue of earlier sessions. The two conservation tasks prove conservation
 and the count bounds (each VC's upstream count within 193, and the held,
@@ -389,21 +446,29 @@ VCs. Its upstream keeps the buffer's accounting and sends on VCs 0 to 3, and
 its accounting is empty at a session start (``start_full_p``, proved there),
 so every run of the pool task is also a run of both conservation tasks.
 
-The free-slot property of the rx (a write legal by the counts finds a free
-slot) is still assumed by ``rx_credit:residue``, and only the simulation
-assertions of ``okr_rx_acct`` and ``okr_inbuf`` check it. We added the
-accounting to the residue task with these helper invariants and ran it at
-depth 2 twice:
+The free-slot property (a write legal by the counts finds a free slot) is
+proved by ``rx_credit:free_slot`` with the accounting in the harness. It
+takes three things as given:
 
-* the accounting's total equals the session's held flits plus the owed
-  credits plus those being paid or freed,
-* fewer than 256 are counted whenever a VC has a slot by the counts,
-* the shared count,
-* per-VC bounds.
+* the owed-residue property up to the checked cycle, through one register.
+  ``rx_credit:residue`` proves it assuming the free-slot property, but the
+  owed counts of a cycle are register values that no write of that cycle
+  reaches, and the free-slot assumption of a cycle can always be met by not
+  writing, so the owed-residue property of a cycle rests only on writes of
+  earlier cycles and the two proofs do not rest on each other,
+* the count facts that ``rx_credit:free_slot_counts`` proves,
+* the relations between partial sums over the VCs, which
+  ``rx_credit:free_slot_sums`` and ``rx_credit:free_slot_split`` prove for
+  no VCs and from the first k VCs to the first k+1.
 
-Neither run decided. One took 1,200 seconds wall and 850 CPU seconds with the
-owed-residue property proved in the same task, and the other 1,200 seconds
-and 790 CPU seconds with that property taken from ``rx_credit:residue``.
+The sums are built as chains of partial sums because the same relations on
+whole sums did not finish. The counts and free-slot tasks take only the
+relation of all eight VCs, which follows from the chain steps.
+``rx_credit:free_slot_cover`` reaches a write with a residue under the same
+assumptions. We checked by hand that each of these tasks fails with a false
+invariant put in on purpose (no write ever meets a residue, the accounting's
+total without the credits in flight, a partial sum that leaves out the
+second free, and a per-VC count bound of 11).
 
 Input buffer chains
 ~~~~~~~~~~~~~~~~~~~
@@ -424,8 +489,10 @@ is read, a write that joins a discarded packet, and a link behind a queue
 that is being read, all within 6 cycles of reset.
 
 The chain invariants are asserted at one slot, VC, closed entry and queue
-that the solver picks freely (``anyconst``), and all of them are assumed at
-every index for the cycle before the checked one. The argument is ordinary
+that the solver picks freely, and all of them are assumed at every index for
+the cycle before the checked one. The slang front end drops the ``anyconst``
+attribute of the index, so the solver may pick a new index in every cycle,
+which checks each index no less. The argument is ordinary
 induction over cycles. A step that holds for a free index holds for each
 index, and its assumption never covers the cycle it checks, so when every
 index meets the invariants in one cycle, each meets them in the next. The
@@ -441,9 +508,11 @@ That the input buffer never frees a slot it does not own is proved by
 ``inbuf:chains`` only at 8 slots, and its ingress model writes only while a
 slot is free, which is the rx free-slot property above. The same task at 16
 slots (traffic on all 8 VCs, releases to all 16 queues), run by hand on
-commit 28dcfec, proved in 337 CPU seconds (327 seconds at load 8 to 10),
-which does not fit the share of ``make formal``. It is kept as the manual
-task ``inbuf:chains_16`` (``sby -f inbuf.sby chains_16`` in ``formal/``).
+commit a2e95ae, proved in 173 CPU seconds (293 seconds at a load of about
+14, beside two other sby tasks). Against 337 CPU seconds on commit 28dcfec,
+and with the rest of ``make formal`` at 771 CPU seconds, it still does not
+fit the share, so it is kept as the manual task ``inbuf:chains_16``
+(``sby -f inbuf.sby chains_16`` in ``formal/``).
 
 Before the chain invariants were checked at a free index, the task with
 traffic on 2 VCs and releases to all 16 queues took 234 CPU seconds at 8
@@ -468,18 +537,64 @@ Tx credit tasks
 The tx credit proofs drive ``okr_tx_credit`` from a copy of the output port's
 session glue. ``output:glue`` proves that ``okr_output`` drives it the same
 way and that a start never asks for more than its VC's available credits,
-given the reserve bound that ``tx_credit:pool`` proves at its three pool
+given the reserve bound that ``tx_credit:pool`` proves at its five pool
 sizes. That a start is for 1 to 9 flits is still assumed by the tx credit
 tasks and checked only in simulation (for example by the column buffer's
 ``first_len_a``), because a proof needs invariants on the lengths held by the
 column buffer, the output VC allocator and the tx queue.
 
-The tx credit proofs fix the pool sizes at three small pairs and the rx pool
+The pool bound is proved at the three small pairs, at the reset sizes (9
+and 184) and at the largest (255 and 511). It rests on two facts about sums
+over the VCs: the shared use of the next cycle exceeds this cycle's by at
+most the shared part of the start, and each VC's shared part is within the
+shared use. Stated on whole sums these did not finish at the reset sizes,
+so ``okr_tx_pool_sums_fv`` builds them as chains of partial sums:
+
+* ``tx_credit:sums_parts`` and ``tx_credit:sums_terms`` prove, for any
+  inputs, that the chain relations hold for no VCs and carry over from k VCs
+  to k+1 wherever the step of VC k holds. Yices takes 6 CPU seconds on the
+  first, where Bitwuzla took 44 and Boolector 452.
+* ``tx_credit:vc_steps`` proves that step for each VC and that the chains
+  equal the unit's shared use in this cycle and the next, for any pool size
+  (the sizes are registers that the solver sets once).
+* The pool tasks take both as given.
+
+At 9 and 184 and at 255 and 511 the pool task is split into four groups:
+the pool bound with the per-VC bound, no carry and the step of the shared
+pool left (``_shared``), the available bound of VCs 0 to 3 (``_low``) and of
+VCs 4 to 7 (``_high``), and the rest (``_even``). Each task proves its own
+group, takes the groups before it as given up to the checked cycle and the
+groups after it up to the cycle before, so induction over cycles and groups
+covers all of them. Unsplit, the pool task at 9 and 184 gave no result in
+900 seconds (634 CPU seconds with Bitwuzla, 542 with Yices). In the first
+version of the groups (below) the available bound of all eight VCs in one
+task took 414 CPU seconds at 255 and 511, against 51 for the two halves.
+
+We checked by hand that each new task fails with a false invariant put in
+on purpose: a chain step without the start's shared part, a strict term
+bound, the next-cycle tie without its valid bit, a strict pool bound, a
+strict available bound (on all VCs, caught by ``_low``, and on VCs 4 to 7
+only, caught by ``_high``), a strict bound on the start's shared part, the
+pool-left step without that part, and a strict per-VC bound. A first version
+of the groups put each assumption one register too late, and there the
+strict available bound passed, so the register count matters.
+
+Conservation is still proved only at the three small pairs, and the rx pool
 proof drives 4 of 8 VCs, because the solvers did not finish at the reset
-values.
+values. We did not try the new sums on those tasks.
 
 Run time
 ~~~~~~~~
+
+On the tree of commit 1f06d0f, ``make formal JOBS=3`` proved all 36
+properties and reached all 5 cover checks in 313 seconds and 771 CPU seconds,
+at a load of about 8 to 16 from other work. Only comments and the layout of
+the tx harness files changed after that run, and the tx sums, VC and
+``pool_r2_s3`` tasks were run again on the commit. The CPU time is within the
+share of 900 seconds. The run at eight tasks at a time was not made, so its
+wall time is not known. It cannot be below the longest task
+(``rx_credit:free_slot_sums``, 118 seconds and 102 CPU seconds here). The
+new rx tasks took 160 CPU seconds and the new tx tasks 145.
 
 In the ``make ci`` check of commit 09b1c6a, ``make formal`` ran eight tasks at
 a time in 170 seconds and 748 CPU seconds, within its share of about 3 minutes

@@ -126,7 +126,7 @@ what they left out is in the sign-off notes.
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) | not recorded |
 | Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each, by a failed check or a failed assertion (a time-out or build failure never counts) | `make mutants` | acc133d |
 | Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,902 of 2,909) and 98.1% of branches (203 of 207) for the design, every unit at 98.9% of lines and 94.1% of branches or more, 95 of 95 cover points hit, over the 414 tests that passed | `make coverage` | acc133d |
-| Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached (tasks in the sign-off notes, Formal), in 168 seconds and 481 CPU seconds with eight tasks at a time. The manual task `inbuf:chains_16` is left out | `make formal` | acc133d |
+| Formal proofs, radix 4 | every task proved | 36 properties proved by k-induction and 5 cover checks reached (tasks in the sign-off notes, Formal), in 313 seconds and 771 CPU seconds with three tasks at a time beside other work (not run at eight). The manual task `inbuf:chains_16` is left out | `make formal JOBS=3` | 1f06d0f |
 | Worst setup slack at 400 MHz, slow corner, after synthesis, no wire delays or clock uncertainty | 0 ps or more | dragonfly: tile +419 ps, router +769 ps. Clos: tile +412 ps, router +816 ps (hold +47 and +67 ps in both) | `make synth` | 7b62a35 |
 | Reset recovery and removal at 400 MHz, slow corner, after synthesis, between every two reset stages | no negative slack, no untimed set or reset pin | both builds: tile +989 / +72 ps, router +582 / +65 ps, synchronizer to the 64 tile reset pins +2,131 / +353 ps, no pin untimed (the synchronizer's two take the asynchronous `rst_ni`) | `make synth` | 7b62a35 |
 | Tile size at radix 64 | none set | dragonfly 322,700 cells and 78 RAM macros (switch 129,700, input buffer 74,900, output 45,400, route 35,000, ingress 28,900, port CSR 7,200), Clos 318,200 | `make synth` | 7b62a35 |
@@ -237,21 +237,20 @@ reason, and the sign-off notes give the runs behind it.
 - `make ci` has not been timed on a 2-core machine, and two switch and output
   testbench compiles beside a layout can run a 24 GB machine out of memory
   (sign-off notes, Test runs).
-- The rx free-slot property (a write legal by the counts finds a free slot)
-  is assumed by `rx_credit:residue` and checked only by simulation
-  assertions, because the proof with the accounting did not decide
-  (sign-off notes, Formal).
 - That the input buffer never frees a slot it does not own is proved only
   at 8 slots in `make formal`, because the 16-slot task does not fit its
-  share. The 16-slot task is kept as the manual task `inbuf:chains_16`.
+  share. The 16-slot task is kept as the manual task `inbuf:chains_16`
+  (proved in 173 CPU seconds on commit a2e95ae, beside 771 for the rest).
+- `make formal` has not been timed at eight tasks at a time since the rx
+  free-slot and tx pool tasks were added, so its wall time against the
+  3-minute share is not known (sign-off notes, Formal).
 - The tx credit tasks assume that a start is for 1 to 9 flits, which only
   simulation checks, because a proof needs invariants on the lengths held by
   the column buffer, the output VC allocator and the tx queue.
-- The tx credit proofs fix the pool sizes at three small pairs and the rx
-  pool proof drives 4 of 8 VCs, because the solvers did not finish at the
-  reset values. A pool task at the largest sizes (255 and 511) did not
-  finish in 600 seconds either, so those widths are checked by simulation
-  and an elaboration check only.
+- The tx credit pool bound is proved at the reset sizes (9 and 184) and the
+  largest (255 and 511), but tx credit conservation only at three small
+  pool pairs, and the rx pool proof drives 4 of 8 VCs, because the solvers
+  did not finish at the reset values.
 - The router's random tests keep each sink from stalling past the watchdog
   timeout, so they never drain under random traffic, because the model
   cannot predict which packets a drain takes. Drains are covered by the

@@ -512,7 +512,9 @@ commit a2e95ae, proved in 173 CPU seconds (293 seconds at a load of about
 14, beside two other sby tasks). Against 337 CPU seconds on commit 28dcfec,
 and with the rest of ``make formal`` at 771 CPU seconds, it still does not
 fit the share, so it is kept as the manual task ``inbuf:chains_16``
-(``sby -f inbuf.sby chains_16`` in ``formal/``).
+(``sby -f inbuf.sby chains_16`` in ``formal/``). Bitwuzla without
+incremental solving proved it in 138 CPU seconds, which would still take the
+total past 900, and Yices gave no result after 300 seconds.
 
 Before the chain invariants were checked at a free index, the task with
 traffic on 2 VCs and releases to all 16 queues took 234 CPU seconds at 8

@@ -89,7 +89,9 @@ Other targets, outside CI:
 of the selected tests for a seed sweep. The tools are Verilator 5, slang,
 Yosys with `read_slang`, SymbiYosys with Bitwuzla, ccache and Python 3, and
 for `make synth` and `make pnr` the OpenROAD flow with ASAP7. `.ci/run`
-installs what is missing and runs `make ci`.
+installs Verilator, slang, Yosys, Python 3, make and ccache with apt where
+they are missing, stops if SymbiYosys or Bitwuzla is missing, and runs
+`make ci`.
 
 ## Measured results
 

@@ -573,7 +573,9 @@ timer does.
      - What it checks
    * - ``credit_round_trip``
      - Zero-load packets of 1, 5 and 9 flits from every input, each credit
-       returned by max(h + 11, t + 6) + i. Then full load on every VC the
+       returned in exactly cycle max(h + 11, t + 6) + i, so that a credit a
+       cycle early or late fails, as does one before its packet's tail.
+       Then full load on every VC the
        input accepts (six at a local port of the dragonfly build, eight in the
        Clos build), each input to an output of its own, where 1-flit packets
        must be returned within the round trip plus the 7-cycle return wait.

@@ -356,6 +356,8 @@ module tb_router #(
     int unsigned     gap_max;
     int unsigned     span_max;  // header to tail of one packet
     int unsigned     late_max;  // return after the zero-load time of the flit
+    int unsigned     early_max;  // return before it
+    int unsigned     before_tail;  // returns before the tail of their packet was sent
     int unsigned     run;  // consecutive cycles with a return
     int unsigned     run_max;
     int unsigned     count_max;
@@ -379,6 +381,8 @@ module tb_router #(
       gap_max = 0;
       span_max = 0;
       late_max = 0;
+      early_max = 0;
+      before_tail = 0;
       run = 0;
       run_max = 0;
       count_max = 0;
@@ -449,15 +453,20 @@ module tb_router #(
     endfunction
 
     // The zero-load time of a flit's return is that of the router as a downstream, from its
-    // header and its tail. A return before the tail has no such time.
+    // header and its tail. A return before the tail is early by at least LoopAfterTail cycles,
+    // and is counted apart because its time is not known yet.
     function void late_from(longint unsigned cycle, longint unsigned header, int unsigned index,
                             int unsigned packet, bit last);
       longint unsigned expected;
-      if (!tail_at.exists(packet)) return;
+      if (!tail_at.exists(packet)) begin
+        before_tail++;
+        return;
+      end
       expected = header + LoopAfterHeader;
       if (tail_at[packet] + LoopAfterTail > expected) expected = tail_at[packet] + LoopAfterTail;
       expected += index;
       if (cycle > expected && int'(cycle - expected) > late_max) late_max = int'(cycle - expected);
+      if (cycle < expected && int'(expected - cycle) > early_max) early_max = int'(expected - cycle);
       if (last) tail_at.delete(packet);
     endfunction
   endclass
@@ -5134,6 +5143,15 @@ module tb_router #(
       flit_mean = count != 0 ? real'(sum) / real'(count) : 0.0;
     endfunction
 
+    function void rx_early(output int unsigned early_max, output int unsigned before_tail);
+      early_max = 0;
+      before_tail = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (rx_meters[p].early_max > early_max) early_max = rx_meters[p].early_max;
+        before_tail += rx_meters[p].before_tail;
+      end
+    endfunction
+
     task test_credit_round_trip();
       int unsigned lengths[3] = '{1, 5, 9};
       int unsigned patterns[3] = '{1, 0, 9};
@@ -5149,9 +5167,10 @@ module tb_router #(
         rx_meters[p].on = 1'b1;
       end
 
-      // Zero load, one packet at a time
+      // Zero load, one packet at a time. Every credit must leave in exactly its stated cycle.
       foreach (lengths[i]) begin
         int unsigned flit_max, flit_min, last_max, gap_max, run_max, count_max, vcs, span_max, late_max;
+        int unsigned early_max, before_tail;
         real flit_mean;
         for (int p = 0; p < NumPorts; p++) rx_meters[p].clear_figures();
         for (int n = 0; n < int'(2 * NumPorts); n++) begin
@@ -5171,14 +5190,25 @@ module tb_router #(
         end
         rx_figures(flit_max, flit_min, last_max, gap_max, flit_mean, run_max, count_max, vcs, span_max,
                    late_max);
+        rx_early(early_max, before_tail);
         if (lengths[i] == 1) zero_load_one = flit_max;
         metrics.push_back($sformatf(
-            "METRIC %s credit_round_trip_zero_load len=%0d per_flit_max=%0d per_flit_min=%0d last_flit_max=%0d last_flit_min=%0d stated=%0d %s",
+            "METRIC %s credit_round_trip_zero_load len=%0d per_flit_max=%0d per_flit_min=%0d last_flit_max=%0d last_flit_min=%0d stated=%0d late_max=%0d early_max=%0d before_tail=%0d %s",
             cfg.name(), lengths[i], flit_max, flit_min, last_max, rx_min_last(), LoopCycles[lengths[i]],
-            choose(flit_max <= LoopCycles[lengths[i]], "met", "MISSED")));
+            late_max, early_max, before_tail,
+            choose(flit_max <= LoopCycles[lengths[i]] && late_max == 0 && early_max == 0 && before_tail == 0,
+                   "met", "MISSED")));
         if (late_max != 0) begin
           dv_error($sformatf("a zero-load credit of a %0d-flit packet left %0d cycles after max(header + %0d, tail + %0d) + its index",
                              lengths[i], late_max, LoopAfterHeader, LoopAfterTail));
+        end
+        if (early_max != 0) begin
+          dv_error($sformatf("a zero-load credit of a %0d-flit packet left %0d cycles before max(header + %0d, tail + %0d) + its index",
+                             lengths[i], early_max, LoopAfterHeader, LoopAfterTail));
+        end
+        if (before_tail != 0) begin
+          dv_error($sformatf("%0d zero-load credits of %0d-flit packets left before the tail of their packet was sent",
+                             before_tail, lengths[i]));
         end
         if (flit_max > LoopCycles[lengths[i]]) begin
           dv_error($sformatf("zero-load credit round trip of %0d-flit packets is %0d cycles, stated %0d",
@@ -5194,6 +5224,7 @@ module tb_router #(
       end
       foreach (patterns[i]) begin
         int unsigned flit_max, flit_min, last_max, gap_max, run_max, count_max, vcs, span_max, late_max;
+        int unsigned early_max, before_tail;
         real flit_mean;
         partner_load(300, patterns[i]);
         for (int p = 0; p < NumPorts; p++) rx_meters[p].clear_figures();
@@ -5201,10 +5232,12 @@ module tb_router #(
         wait_quiet();
         rx_figures(flit_max, flit_min, last_max, gap_max, flit_mean, run_max, count_max, vcs, span_max,
                    late_max);
+        rx_early(early_max, before_tail);
         metrics.push_back($sformatf(
-            "METRIC %s credit_round_trip_full_load packets=%s vcs=%0d per_flit_max=%0d per_flit_mean=%0.1f last_flit_max=%0d span_max=%0d late_max=%0d longest_gap=%0d return_run_max=%0d count_max=%0d window=%0d",
+            "METRIC %s credit_round_trip_full_load packets=%s vcs=%0d per_flit_max=%0d per_flit_mean=%0.1f last_flit_max=%0d span_max=%0d late_max=%0d early_max=%0d before_tail=%0d longest_gap=%0d return_run_max=%0d count_max=%0d window=%0d",
             cfg.name(), patterns[i] == 0 ? "mix" : $sformatf("%0dflit", patterns[i]), vcs, flit_max,
-            flit_mean, last_max, span_max, late_max, gap_max, run_max, count_max, window));
+            flit_mean, last_max, span_max, late_max, early_max, before_tail, gap_max, run_max,
+            count_max, window));
         if (patterns[i] == 1) begin
           metrics.push_back($sformatf(
               "METRIC %s credit_round_trip_return_wait longest=%0d stated=%0d %s", cfg.name(),

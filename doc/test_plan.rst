@@ -161,10 +161,14 @@ on seed 1.
        unknown destination, excess credit, link-down mid-packet), each at
        1 in 50 at radix 4 and 16 and 1 in 500 at radix 64. Excess credits
        are returned on output VC 7, which no packet uses. A link-down lasts 5
-       to 100 cycles at a port with a packet half sent. No good packet may be
-       lost other than one cut at the pins, all counters are checked, and
-       each class must be injected as often as it was drawn, within 3.
-       ``bad_neighbor_links_up`` leaves out the link-down class.
+       to 100 cycles at a port with a packet half sent. Every good packet
+       (sent without a fault) must be delivered, cut at the tx pins of a port
+       whose link the test took down (at most one per output VC and
+       link-down), or cut at its own input by a link-down while half sent.
+       Any other loss fails, and the test reports the count of each. All
+       counters are checked, and each class must be injected as often as it
+       was drawn, within 3. ``bad_neighbor_links_up`` leaves out the
+       link-down class.
    * - ``csr``
      -
      - Reset values of the global and port registers, a one-byte write of

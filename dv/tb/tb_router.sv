@@ -694,9 +694,15 @@ module tb_router #(
       return next.fate == FateDeliver && next.legal[port*NumVcs+:NumVcs] == '0;
     endfunction
 
+    // Good packets are kept here while watch_good is set, so that a test can follow each to
+    // its end.
+    bit        watch_good = 1'b0;
+    okr_packet good_sent[$];
+
     function void send(okr_packet pkt);
       sb.commit(pkt);
       rx_agents[pkt.in_port].push(pkt);
+      if (watch_good && pkt.fault == FaultNone && pkt.pred.fate == FateDeliver) good_sent.push_back(pkt);
     endfunction
 
     // A packet sent whatever the credits, none of whose flits is credited
@@ -3744,6 +3750,7 @@ module tb_router #(
     int unsigned bad_pending[BadNeighborClasses];
     int unsigned down_state[NumPorts];  // 0 up, 1 down, 2 coming back up
     longint unsigned down_until[NumPorts];
+    int unsigned downs_made[NumPorts];
 
     function fault_e bad_class_fault(int unsigned index);
       case (index)
@@ -3846,6 +3853,7 @@ module tb_router #(
         $display("tb_router: cycle %0d link down at port %0d", cycle, ports[i]);
         down_until[ports[i]] = cycle + rng.range(5, 100);
         down_state[ports[i]] = 1;
+        downs_made[ports[i]]++;
         bad_pending[ClassLinkDown]--;
         bad_injected[ClassLinkDown]++;
       end
@@ -3884,9 +3892,11 @@ module tb_router #(
         bad_injected[c] = 0;
         bad_pending[c] = 0;
       end
+      watch_good = 1'b1;
       for (int p = 0; p < NumPorts; p++) begin
         made[p] = 0;
         down_state[p] = 0;
+        downs_made[p] = 0;
         rx_agents[p].gap_percent = 0;
         rx_agents[p].max_active = rng.range(1, 4);
         tx_agents[p].policy = rng.chance(50) ? CreditImmediate : CreditDelay;
@@ -3951,7 +3961,62 @@ module tb_router #(
       end
       metrics.push_back($sformatf("METRIC %s bad_neighbor packets=%0d delivered=%0d lost_at_link_down=%0d",
                                   cfg.name(), sb.next_id - 1, sb.delivered_pkts, sb.lost_total));
+      check_good_fates();
     endtask
+
+    // FATE OF EVERY GOOD PACKET
+    // A good packet is one sent without a fault and predicted delivered. After drain it must be
+    // delivered whole, cut at the tx pins of a port whose link the test took down, or cut at
+    // its own input when the test took that link down with the packet half sent. A link-down
+    // leaves at most one packet open on each output VC.
+    function void check_good_fates();
+      int unsigned delivered;
+      int unsigned cut_tx;
+      int unsigned cut_rx;
+      int unsigned other;
+      int unsigned cut_tx_at[NumPorts];
+      int unsigned downs;
+      delivered = 0;
+      cut_tx = 0;
+      cut_rx = 0;
+      other = 0;
+      downs = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        cut_tx_at[p] = 0;
+        downs += downs_made[p];
+      end
+      foreach (good_sent[i]) begin
+        okr_packet pkt;
+        pkt = good_sent[i];
+        if (pkt.pred.fate == FateDrop && pkt.pred.cause == CauseLinkDown) begin
+          cut_rx++;
+        end else if (pkt.done && pkt.started && pkt.cut) begin
+          cut_tx++;
+          cut_tx_at[pkt.out_port]++;
+        end else if (pkt.done && pkt.started && !pkt.tx_lost) begin
+          delivered++;
+        end else begin
+          other++;
+          if (other <= 10) begin
+            dv_error($sformatf("good packet neither delivered nor cut at a link-down (%s, %s): %s",
+                               choose(pkt.started, "started", "not started"),
+                               choose(pkt.done, "settled", "not settled"), pkt.describe()));
+          end
+        end
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        if (cut_tx_at[p] > NumVcs * downs_made[p]) begin
+          dv_error($sformatf("port %0d: %0d good packets cut at the tx pins by %0d link-downs",
+                             p, cut_tx_at[p], downs_made[p]));
+        end
+      end
+      metrics.push_back($sformatf(
+                        "METRIC %s bad_neighbor_good packets=%0d delivered=%0d cut_at_tx_pins=%0d cut_at_input=%0d other_lost=%0d link_downs=%0d",
+                        cfg.name(), good_sent.size(), delivered, cut_tx, cut_rx, other, downs));
+      if (other != 0) dv_error($sformatf("%0d good packets lost other than by a cut at a link-down", other));
+      watch_good = 1'b0;
+      good_sent.delete();
+    endfunction
 
     // TAIL IN THE LINK-DOWN CYCLE
     // A packet's tail reaches the pins in the first cycle in which link_up_i is low, so it is

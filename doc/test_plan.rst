@@ -441,7 +441,8 @@ on seed 1.
        packets, then VC 0 as well. Nothing may drain and all packets must be
        delivered.
    * - ``stuck_output``, ``stuck_link_down``, ``stuck_resume``
-     - ``stuck_resume`` at radix 4 only
+     - ``stuck_resume`` at radix 4 only, ``stuck_link_down`` also on seed 24
+       at radix 4
      - One output's neighbor stops returning credits (``stuck_output``), its
        link goes down and stays down (``stuck_link_down``), or it stops and
        resumes 1 to 24 cycles after the first drain (``stuck_resume``). With

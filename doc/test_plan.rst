@@ -440,7 +440,8 @@ on seed 1.
        to 200 slots. For three watchdog timeouts only another VC carries
        packets, then VC 0 as well. Nothing may drain and all packets must be
        delivered.
-   * - ``stuck_output``, ``stuck_link_down``, ``stuck_resume``
+   * - ``stuck_output``, ``stuck_link_down``, ``stuck_resume``,
+       ``stuck_output_full``, ``stuck_link_down_full``
      - ``stuck_resume`` at radix 4 only, ``stuck_link_down`` also on seed 24
        at radix 4
      - One output's neighbor stops returning credits (``stuck_output``), its
@@ -454,7 +455,26 @@ on seed 1.
        arrives after that limit must be discarded within 64 cycles of its
        header. In the first two forms
        each other output must carry within 5% of its flits in a fault-free
-       window of 10,000 cycles with the same traffic.
+       window of 10,000 cycles with the same traffic. The load is 40% and
+       the stuck output's packets all take VC 0.
+
+       ``stuck_output_full`` and ``stuck_link_down_full`` repeat the first
+       two forms at full offered load. Each input keeps 12 packets queued
+       from a stream of its own, and the stuck output's packets take every
+       VC the build gives them (eight in the Clos build, and six in the
+       dragonfly build, where the stuck port is local and every other port
+       in turn global). At full load two windows of the same traffic differ
+       by up to about 5% at radix 4, so the run is first made from reset
+       without the fault, from the same random state, and each output's
+       flits in its second window are the reference. The limit is taken per
+       output VC, and the first drain must come by the earliest limit of a
+       VC with a packet to discard. With the link up, a VC's timer starts
+       only at its last return or its next flit, because a packet can wait
+       in its input far longer than its latency. ``STATUS`` is then read
+       back to back, and each VC whose timer can start must show drain by
+       its own limit, while no other VC may drain. With the link down these
+       per-VC figures are only reported, because a VC can wait behind a
+       packet kept by another VC.
    * - ``stuck_flap``
      - radix 4 only
      - A stuck output drains while its link goes down and comes back 3 to 5

@@ -2135,7 +2135,8 @@ module tb_router #(
     // timeout plus 64 cycles, and in the first two forms the other outputs must keep their
     // rate within 5 percent of a fault-free window with the same traffic. The first discard is
     // seen at irq_o with only the drain cause enabled, so the figure includes the interrupt's
-    // own delay.
+    // own delay. At 40% load the stuck output's packets all take VC 0. At full load they take
+    // every VC the build gives them, so the limit is taken per output VC.
     typedef enum int {
       StuckCredits,
       StuckLinkDown,
@@ -2156,15 +2157,88 @@ module tb_router #(
       end
     endtask
 
-    // Load is a percentage of flits, and the 1/5/9 mix averages five flits a packet.
+    // STATUS of the stuck port is read back to back, and the first sample cycle that shows
+    // each VC in drain is kept (0 for never).
+    longint unsigned vc_drain_seen[NumVcs];
+    bit              vc_watch_done;
+
+    task watch_vc_drains(int unsigned port);
+      bit [31:0] data;
+      vc_watch_done = 1'b0;
+      for (int v = 0; v < NumVcs; v++) vc_drain_seen[v] = 0;
+      while (!drain_watch_stop) begin
+        apb_read(port_addr(port, OffStatus), data);
+        for (int v = 0; v < NumVcs; v++) begin
+          if (data[8+v] && vc_drain_seen[v] == 0) vc_drain_seen[v] = apb_done_at - PortReadLag;
+        end
+      end
+      vc_watch_done = 1'b1;
+    endtask
+
+    // Full-load roles of the dragonfly build. The stuck port is local and every other port in
+    // turn global or terminal, so that the packets of global inputs reach the stuck output on
+    // levels 1 and 2 as well as 0.
+    function void stuck_roles(int unsigned stuck);
+      int unsigned others;
+      if (Build != BuildDragonfly) return;
+      others = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (p == stuck) cfg.role[p] = RoleLocal;
+        else begin
+          cfg.role[p] = others % 2 == 0 ? RoleGlobal : RoleTerminal;
+          others++;
+        end
+      end
+    endfunction
+
+    // A packet on a random input VC that delivers it to the output, or null. A local input is
+    // never sent to the local stuck output, which would be a bad turn.
+    function okr_packet spread_packet(int unsigned in_port, int unsigned out_port);
+      int unsigned len;
+      len = mix_length();
+      for (int attempt = 0; attempt < 64; attempt++) begin
+        int unsigned in_vc;
+        okr_packet pkt;
+        in_vc = rng.below(NumVcs);
+        if (!cfg.in_vc_legal(in_port, in_vc)) continue;
+        pkt = vc_packet(in_port, in_vc, out_port, len);
+        if (pkt.pred.fate == FateDeliver) return pkt;
+      end
+      return null;
+    endfunction
+
+    // Load is a percentage of flits, and the 1/5/9 mix averages five flits a packet. At full
+    // load every input keeps 12 packets queued, each from a stream of its own, so that both
+    // windows offer each input the same packets in the same order.
+    localparam int unsigned StuckFullQueue = 12;
+
     task stuck_traffic(int unsigned cycles, int unsigned stuck, int unsigned load,
-                       bit [63:0] traffic_seed, bit skip_stuck_input);
+                       bit [63:0] traffic_seed, bit skip_stuck_input, bit full_load = 1'b0);
       okr_rng saved;
+      okr_rng streams[NumPorts];
       saved = rng;
       rng   = new(traffic_seed);
+      for (int p = 0; p < NumPorts; p++) streams[p] = new(traffic_seed ^ (64'(p + 1) << 40));
       for (int n = 0; n < int'(cycles); n++) begin
         for (int p = 0; p < NumPorts; p++) begin
-          if (rx_agents[p].queued() < 4 && rng.below(500) < load) begin
+          if (full_load) begin
+            if (skip_stuck_input && p == stuck) continue;
+            rng = streams[p];
+            while (rx_agents[p].queued() < StuckFullQueue) begin
+              int unsigned out_port;
+              okr_packet pkt;
+              out_port = rng.below(NumPorts);
+              if (Build == BuildDragonfly && p == stuck && out_port == stuck) continue;
+              pkt = spread_packet(p, out_port);
+              if (pkt == null) begin
+                dv_error($sformatf("testbench: no input VC of port %0d delivers to output %0d", p,
+                                   out_port));
+                break;
+              end
+              send(pkt);
+              if (out_port == stuck) stuck_packets.push_back(pkt);
+            end
+          end else if (rx_agents[p].queued() < 4 && rng.below(500) < load) begin
             int unsigned out_port;
             out_port = rng.below(NumPorts);
             if (skip_stuck_input && p == stuck) continue;
@@ -2183,37 +2257,40 @@ module tb_router #(
 
     okr_packet stuck_packets[$];  // every packet sent to the stuck output
 
-    // Header cycle at the rx pins of the earliest packet for the stuck output that had not
-    // reached its tx pins by the given cycle. Zero when there is none.
-    function longint unsigned first_waiting_header(longint unsigned since);
+    // Header cycle at the rx pins of the earliest packet for the stuck output on the given
+    // output VC that had not reached its tx pins by the given cycle. Zero when there is none.
+    function longint unsigned first_waiting_header(int unsigned stuck, int unsigned vc,
+                                                   longint unsigned since);
       longint unsigned first;
       first = 0;
       foreach (stuck_packets[i]) begin
         okr_packet pkt;
         pkt = stuck_packets[i];
+        if (!pkt.pred.legal[stuck*NumVcs+vc]) continue;
         if (pkt.hdr_cycle == 0 || (pkt.started && pkt.out_cycle <= since)) continue;
         if (first == 0 || pkt.hdr_cycle < first) first = pkt.hdr_cycle;
       end
       return first;
     endfunction
 
-    // Header cycle of the earliest packet that only the stuck output could take and that never
-    // started, which is the first one its drain discards. Zero when there is none.
-    function longint unsigned first_drained_header();
+    // Header cycle of the earliest packet that only the stuck output could take, on the given
+    // output VC, and that never started, which is the first one that VC's drain discards. Zero
+    // when there is none.
+    function longint unsigned first_drained_header(int unsigned stuck, int unsigned vc);
       longint unsigned first;
       first = 0;
       foreach (sb.pkts[id]) begin
         okr_packet pkt;
         pkt = sb.pkts[id];
         if (pkt.pred.fate != FateDeliver || !pkt.may_drain || pkt.started || pkt.done ||
-            pkt.hdr_cycle == 0)
+            pkt.hdr_cycle == 0 || !pkt.pred.legal[stuck*NumVcs+vc])
           continue;
         if (first == 0 || pkt.hdr_cycle < first) first = pkt.hdr_cycle;
       end
       return first;
     endfunction
 
-    task test_stuck_output(stuck_mode_e mode);
+    task test_stuck_output(stuck_mode_e mode, bit full_load = 1'b0);
       int unsigned stuck;
       int unsigned timeout;
       int unsigned window;
@@ -2222,44 +2299,68 @@ module tb_router #(
       longint unsigned stop_cycle;
       longint unsigned last_credit;
       longint unsigned resume_cycle;
-      longint unsigned credit_before_resume;
-      int unsigned unpaid;
-      longint unsigned next_flit;
-      longint unsigned waiting_header;
+      longint unsigned vc_last[NumVcs];  // last return on each VC, before any resume
+      int              vc_unpaid[NumVcs];  // flits the sink held after it
+      longint unsigned vc_next[NumVcs];  // first flit taken after it
+      bit [NumVcs-1:0] stuck_vcs;
+      longint unsigned vc_start[NumVcs];  // where each VC's timer can start, 0 for never
       longint unsigned timer_start;
       longint unsigned first_header;
       longint unsigned limit_cycle;
       bit [63:0] traffic_seed;
       bit skip_input;
       int worst;
-      build_env(1'b0);
-      stuck = rng.below(NumPorts);
-      timeout = 256;
-      window = 10000;
-      load = 40;
-      skip_input = mode == StuckLinkDown;
-      cfg.wdog_timeout[stuck] = timeout;
-      reset_router();
-      configure_router();
-      bring_up();
-      clean_test   = 1'b0;
-      traffic_seed = rng.next64();
-      for (int p = 0; p < NumPorts; p++) begin
-        rx_agents[p].gap_percent = 0;
-        rx_agents[p].max_active  = 1;
-      end
-      apb_write(AddrIrqEnable, 32'h1 << CauseDrain);
+      bit [63:0] start_state;
 
-      // Fault-free reference window
-      stuck_traffic(1000, stuck, load, rng.next64(), skip_input);
-      sb.window_on = 1'b1;
-      stuck_traffic(window, stuck, load, traffic_seed, skip_input);
-      sb.window_on = 1'b0;
-      for (int p = 0; p < NumPorts; p++) begin
-        base[p] = sb.window_out_flits[p];
-        sb.window_out_flits[p] = 0;
+      // At 40% load the reference is the window before the fault, with the same traffic. At
+      // full load the outputs are saturated and two windows of the same traffic differ by up
+      // to about 5% at radix 4, so the whole run is first made from reset without the fault,
+      // and its second window is the reference. Both runs start from the same random state.
+      start_state = rng.state;
+      for (int pass = full_load ? 0 : 1; pass < 2; pass++) begin
+        rng.state = start_state;
+        stuck_packets.delete();
+        build_env(1'b0);
+        stuck = rng.below(NumPorts);
+        timeout = 256;
+        window = 10000;
+        load = full_load ? 100 : 40;
+        skip_input = mode == StuckLinkDown;
+        cfg.wdog_timeout[stuck] = timeout;
+        if (full_load) stuck_roles(stuck);
+        reset_router();
+        configure_router();
+        bring_up();
+        clean_test   = 1'b0;
+        traffic_seed = rng.next64();
+        for (int p = 0; p < NumPorts; p++) begin
+          rx_agents[p].gap_percent = 0;
+          rx_agents[p].max_active  = 1;
+        end
+        apb_write(AddrIrqEnable, 32'h1 << CauseDrain);
+
+        // Fault-free window
+        stuck_traffic(1000, stuck, load, rng.next64(), skip_input, full_load);
+        sb.window_on = 1'b1;
+        stuck_traffic(window, stuck, load, traffic_seed, skip_input, full_load);
+        sb.window_on = 1'b0;
+        for (int p = 0; p < NumPorts; p++) begin
+          if (!full_load) base[p] = sb.window_out_flits[p];
+          sb.window_out_flits[p] = 0;
+        end
+        if (irq) dv_error("irq_o high before any output was stuck");
+
+        // The second window of the reference run
+        if (pass == 0) begin
+          sb.window_on = 1'b1;
+          stuck_traffic(window, stuck, load, traffic_seed, skip_input, full_load);
+          sb.window_on = 1'b0;
+          for (int p = 0; p < NumPorts; p++) begin
+            base[p] = sb.window_out_flits[p];
+            sb.window_out_flits[p] = 0;
+          end
+        end
       end
-      if (irq) dv_error("irq_o high before any output was stuck");
 
       // Same traffic with the fault
       sb.mark_stuck(stuck);
@@ -2268,10 +2369,21 @@ module tb_router #(
       stop_cycle = cycle;
       drain_watch_stop = 1'b0;
       resume_cycle = 0;
-      credit_before_resume = 0;
+      for (int v = 0; v < NumVcs; v++) begin
+        vc_last[v] = 0;
+        vc_unpaid[v] = 0;
+        vc_next[v] = 0;
+      end
+      vc_watch_done = 1'b1;
       fork
         watch_drain_irq();
       join_none
+      if (full_load) begin
+        vc_watch_done = 1'b0;
+        fork
+          watch_vc_drains(stuck);
+        join_none
+      end
       sb.window_on = 1'b1;
       if (mode == StuckResume) begin
         // Credits return a few cycles into the drain, with 9-flit packets in the mix
@@ -2279,47 +2391,83 @@ module tb_router #(
           begin
             while (drain_irq_cycle == 0 && cycle < stop_cycle + 4 * timeout) @(posedge clk);
             wait_cycles(rng.range(1, 24));
-            credit_before_resume = tx_agents[stuck].last_credit[0];
-            unpaid = tx_agents[stuck].unpaid_after_credit[0];
-            next_flit = tx_agents[stuck].flit_after_credit[0];
+            for (int v = 0; v < NumVcs; v++) begin
+              vc_last[v] = tx_agents[stuck].last_credit[v];
+              vc_unpaid[v] = tx_agents[stuck].unpaid_after_credit[v];
+              vc_next[v] = tx_agents[stuck].flit_after_credit[v];
+            end
             tx_agents[stuck].policy = CreditImmediate;
             resume_cycle = cycle;
           end
         join_none
       end
-      stuck_traffic(window, stuck, load, traffic_seed, skip_input);
+      stuck_traffic(window, stuck, load, traffic_seed, skip_input, full_load);
       sb.window_on = 1'b0;
       drain_watch_stop = 1'b1;
       wait_cycles(16);
-      last_credit = mode == StuckResume ? credit_before_resume : tx_agents[stuck].last_credit[0];
+      wait (vc_watch_done);
       if (mode != StuckResume) begin
-        unpaid = tx_agents[stuck].unpaid_after_credit[0];
-        next_flit = tx_agents[stuck].flit_after_credit[0];
+        for (int v = 0; v < NumVcs; v++) begin
+          vc_last[v] = tx_agents[stuck].last_credit[v];
+          vc_unpaid[v] = tx_agents[stuck].unpaid_after_credit[v];
+          vc_next[v] = tx_agents[stuck].flit_after_credit[v];
+        end
       end
+      last_credit = 0;
+      for (int v = 0; v < NumVcs; v++) if (vc_last[v] > last_credit) last_credit = vc_last[v];
       if (last_credit < stop_cycle - 2) last_credit = stop_cycle;
+      stuck_vcs = '0;
+      foreach (stuck_packets[i]) stuck_vcs |= stuck_packets[i].pred.legal[stuck*NumVcs+:NumVcs];
 
-      // The timer runs from the last return only if flits were still unpaid then. Otherwise it
-      // starts with the next flit at the pins or with a packet waiting for the output, taken
-      // here at its header at the rx pins.
-      timer_start = last_credit;
-      if (unpaid == 0) begin
-        waiting_header = first_waiting_header(last_credit);
-        timer_start = next_flit;
-        if (waiting_header != 0 && (timer_start == 0 || waiting_header < timer_start))
-          timer_start = waiting_header;
-        if (timer_start < last_credit) timer_start = last_credit;
+      // Each VC's timer runs from its last return only if flits were still unpaid then.
+      // Otherwise it starts with the VC's next flit at the pins or with a packet waiting for
+      // it, taken here at its header at the rx pins, and no earlier than the port's last
+      // return, which restarts a VC with nothing outstanding. A discard needs a packet, so a
+      // VC whose first packet to discard arrives after its limit must discard it within 64
+      // cycles of its header at the rx pins. The first discard at the port is due by the
+      // earliest limit of a VC that has a packet to discard.
+      //
+      // At full load with the link up, the header is not used. A packet can wait in its input
+      // far longer than its latency behind the full load, and in a session a VC with nothing
+      // outstanding starts its timer only with its next flit, because any packet fits its
+      // unused reserve.
+      timer_start = 0;
+      first_header = 0;
+      limit_cycle = 0;
+      for (int v = 0; v < NumVcs; v++) begin
+        longint unsigned start;
+        longint unsigned header;
+        longint unsigned limit;
+        vc_start[v] = 0;
+        if (!stuck_vcs[v]) continue;
+        start = vc_last[v] < stop_cycle - 2 ? stop_cycle : vc_last[v];
+        if (vc_unpaid[v] == 0) begin
+          longint unsigned waiting_header;
+          waiting_header = full_load && mode == StuckCredits ? 0 :
+              first_waiting_header(stuck, v, last_credit);
+          start = vc_next[v];
+          if (waiting_header != 0 && (start == 0 || waiting_header < start)) start = waiting_header;
+          if (start != 0) vc_start[v] = start < last_credit ? last_credit : start;
+          if (start < last_credit) start = last_credit;
+        end else begin
+          vc_start[v] = start;
+        end
+        header = first_drained_header(stuck, v);
+        limit = start + timeout + 64;
+        if (header != 0 && header + 64 > limit) limit = header + 64;
+        if (limit_cycle == 0 || (header != 0 && first_header == 0) ||
+            ((header != 0) == (first_header != 0) && limit < limit_cycle)) begin
+          timer_start = start;
+          first_header = header;
+          limit_cycle = limit;
+        end
       end
-
-      // A discard needs a packet. When none for the stuck output has arrived by the limit, the
-      // first to arrive must be discarded within 64 cycles of its header at the rx pins.
-      first_header = first_drained_header();
-      limit_cycle = timer_start + timeout + 64;
-      if (first_header != 0 && first_header + 64 > limit_cycle) limit_cycle = first_header + 64;
+      if (limit_cycle == 0) dv_error($sformatf("testbench: no packet was sent to port %0d", stuck));
       metrics.push_back($sformatf(
-                        "METRIC %s %s port=%0d timeout=%0d first_drain_after_last_credit=%0d (seen at irq_o) timer_start_after_last_credit=%0d first_discarded_header_after_last_credit=%0d target<=%0d %s",
-                        cfg.name(), test_name, stuck, timeout, drain_irq_cycle - last_credit,
-                        timer_start - last_credit, longint'(first_header) - longint'(last_credit),
-                        limit_cycle - last_credit,
+                        "METRIC %s %s port=%0d timeout=%0d load=%0d%% stuck_vcs=%0d first_drain_after_last_credit=%0d (seen at irq_o) timer_start_after_last_credit=%0d first_discarded_header_after_last_credit=%0d target<=%0d %s",
+                        cfg.name(), test_name, stuck, timeout, load, $countones(stuck_vcs),
+                        drain_irq_cycle - last_credit, timer_start - last_credit,
+                        longint'(first_header) - longint'(last_credit), limit_cycle - last_credit,
                         choose(drain_irq_cycle != 0 && drain_irq_cycle <= limit_cycle, "met",
                                "MISSED")));
       if (drain_irq_cycle == 0) begin
@@ -2327,6 +2475,42 @@ module tb_router #(
       end else if (drain_irq_cycle > limit_cycle) begin
         dv_error($sformatf("port %0d: first drain seen %0d cycles after the last credit, limit %0d",
                            stuck, drain_irq_cycle - last_credit, limit_cycle - last_credit));
+      end
+
+      // Drain of each VC at full load, seen in STATUS. With the link up, each VC whose timer
+      // can start must be in drain by the same limit, and no other VC may drain. With the link
+      // down a VC can wait behind a packet kept by another VC, so the figures are only reported.
+      if (full_load) begin
+        string figures;
+        int unsigned late_vcs;
+        figures = "";
+        late_vcs = 0;
+        for (int v = 0; v < NumVcs; v++) begin
+          bit late;
+          if (vc_start[v] == 0 && vc_drain_seen[v] == 0) continue;
+          late = vc_start[v] == 0 || vc_drain_seen[v] == 0 ||
+              vc_drain_seen[v] > vc_start[v] + timeout + 64;
+          figures = {figures, $sformatf(" vc%0d=%0s/%0s", v,
+                                        choose(vc_start[v] == 0, "none", $sformatf("%0d", longint'(vc_start[v]) - longint'(last_credit))),
+                                        choose(vc_drain_seen[v] == 0, "none", $sformatf("%0d", longint'(vc_drain_seen[v]) - longint'(last_credit))))};
+          if (late) late_vcs++;
+          if (mode == StuckCredits && late) begin
+            if (vc_start[v] == 0) begin
+              dv_error($sformatf("port %0d vc %0d: in drain %0d cycles after the last credit, with no timer running",
+                                 stuck, v, vc_drain_seen[v] - last_credit));
+            end else begin
+              dv_error($sformatf("port %0d vc %0d: timer from %0d cycles after the last credit, drain %0s, limit %0d",
+                                 stuck, v, vc_start[v] - last_credit,
+                                 choose(vc_drain_seen[v] == 0, "never seen",
+                                        $sformatf("seen at %0d", vc_drain_seen[v] - last_credit)),
+                                 vc_start[v] + timeout + 64 - last_credit));
+            end
+          end
+        end
+        metrics.push_back($sformatf(
+                          "METRIC %s %s vc_timer_start/drain_seen_after_last_credit:%s limit=timer+%0d %s",
+                          cfg.name(), test_name, figures, timeout + 64,
+                          choose(mode != StuckCredits, "reported", choose(late_vcs == 0, "met", "MISSED"))));
       end
 
       // Rate of the other outputs
@@ -2345,8 +2529,8 @@ module tb_router #(
           end
         end
         metrics.push_back($sformatf(
-                          "METRIC %s %s other_outputs_worst_change=%0.1f%% window=%0d target<=5%% %s",
-                          cfg.name(), test_name, real'(worst) / 10.0, window,
+                          "METRIC %s %s other_outputs_worst_change=%0.1f%% window=%0d load=%0d%% target<=5%% %s",
+                          cfg.name(), test_name, real'(worst) / 10.0, window, load,
                           choose(worst <= 50, "met", "MISSED")));
       end else begin
         if (resume_cycle == 0) dv_error("the neighbor never resumed");
@@ -6407,6 +6591,8 @@ module tb_router #(
       "stuck_output": tests.test_stuck_output(okr_router_tests::StuckCredits);
       "stuck_link_down": tests.test_stuck_output(okr_router_tests::StuckLinkDown);
       "stuck_resume": tests.test_stuck_output(okr_router_tests::StuckResume);
+      "stuck_output_full": tests.test_stuck_output(okr_router_tests::StuckCredits, 1'b1);
+      "stuck_link_down_full": tests.test_stuck_output(okr_router_tests::StuckLinkDown, 1'b1);
       "stuck_flap": tests.test_stuck_flap();
       "csr_errors": tests.test_csr_errors();
       "ecc_inject": tests.test_ecc_inject();

@@ -11,12 +11,13 @@ what we tried that did not work.
 Test runs
 ---------
 
-We ran ``make ci`` with ``JOBS=8`` on a clean clone of commit 911ec82 with an
-empty ``HOME``. Its figures, and those of its coverage, formal and mutant
-steps, are in the results table of the README. For its first 3 minutes the 8
-cores also ran the layout of the global CSR block at 2 threads. The check
-before it, of commit 09b1c6a, took 28 minutes and 166 CPU minutes for 390
-tests beside a layout for most of its run.
+We ran ``.ci/run`` (``make ci`` with ``JOBS=8``) on a clean clone of commit
+acc133d with an empty ``HOME``. Its figures, and those of its coverage, formal
+and mutant steps, are in the results table of the README. The 8 cores also ran
+the test runs of other work throughout, so its wall time of 33 minutes is not
+that of an idle machine, and its CPU time was not measured. The check before
+it, of commit 911ec82 on a nearly idle machine, took 15 minutes and 88 CPU
+minutes.
 
 Before merging, the changes of this round ran these subsets: the radix-4
 router, input buffer, route and switch and output tests after the merge of
@@ -94,51 +95,47 @@ be missed.
 Acceptance runs at radix 64
 ---------------------------
 
-The radix-64 figures come from one ``make accept`` with two jobs on commit
-966075e, started on a clean clone, in which all 26 runs that
-``dv/accept.list`` then held passed. The six ``converge_share`` runs were
-added to the list later and ran on a later commit. The machine ran other work
-at a load of 15 to 19 on 8 cores.
+The radix-64 figures come from one ``make accept`` with two jobs on a clean
+clone of commit 57f2592, in which all 32 runs of ``dv/accept.list`` passed.
+The commits after 57f2592 change the testbench, the model, the scripts, the
+layout setup and the documents, but not the RTL. Meanwhile the machine ran two
+layouts and the test runs of other changes at a load of 10 to 16 on 8 cores,
+so each run took 1.0 to 3.8 times its CPU time in wall time.
 
 .. list-table::
    :header-rows: 1
 
    * - Measure
-     - ``make accept``, commit 966075e
+     - ``make accept``, commit 57f2592
    * - Whole target
-     - 2 hours 54 minutes, 10,456 CPU seconds
-   * - Builds, shared compiler cache holding nearly every object
-     - 86 s dragonfly, 91 s Clos (53 and 54 CPU seconds)
-   * - Dragonfly build with the cache off, one job, same RTL (commit 9981e1c)
-     - 30 minutes, 726 CPU seconds
-   * - Largest build process (compile of the testbench top, cache off)
-     - 1.16 GB resident
+     - 1 hour 41 minutes, 7,514 CPU seconds (7,454 user, 60 system)
+   * - Builds of the tile library and the testbench top, through the
+       compiler cache
+     - 322 s dragonfly, 324 s Clos, 307 CPU seconds each, of which 18 and 20
+       in Verilator
+   * - Largest process, from the ``time`` output
+     - 1.14 GB resident
    * - Simulation of one run
-     - 18,795 to 63,801 cycles, 171 to 755 CPU seconds, 4 to 29 minutes, 18
-       to 22 MB allocated
+     - 18,795 to 63,496 cycles, 91 to 370 CPU seconds, 2 to 13 minutes, 19
+       to 24 MB allocated
+   * - Simulation of all 32 runs
+     - 6,900 CPU seconds
    * - Simulation speed, one core per run
-     - 80 to 120 cycles per CPU second
+     - 160 to 224 cycles per CPU second
 
-The testbench of commit 966075e takes down the link of one port at a time, so
-its link-down class reached about 1 packet in 780 (166 of about 128,000 in
-the dragonfly run, which passed), not 1 in 500. The bad-neighbor figures
-therefore come from ``bad_neighbor`` run with the same command line on commit
-9981e1c, which changes only the testbench, so that every fault class is
-injected at its drawn rate.
+The hit rate of the compiler cache was not recorded, so the build times do
+not say what a build with an empty cache costs.
 
-The radix-64 runs predate the change of the output watchdog that runs its
-timer in a session only for flits in flight and for starts that do not fit.
-The exception is ``stuck_output``, which ``make accept`` ran again on commit
-ffbe790 with the change in both builds, with the same figures. Every radix-64
-run and the ``make synth`` figures also predate these
-changes:
-
-* the registered tx valid,
-* the split of the route tables into their own module,
-* the open-age mark of the input buffer,
-* the ingress release path that starts at flops.
-
-They will be measured again on the release tree.
+``single_9``, ``random`` and ``faults`` passed and give no figure of their
+own. ``bad_neighbor`` checks every port's tx link down counter against the
+model's count of packets cut at the tx pins, but prints no total. What it
+prints is the flits shown at the pins in the first cycle of each link-down:
+10 first, 49 middle, 17 last and 8 single-flit flits in the dragonfly build,
+and 9, 34, 5 and 1 in Clos. A middle or last flit there leaves its packet to
+be cut, and a first or single flit keeps its packet for the next session.
+The testbench saw 17 and 10 kept packets start again whole. The dragonfly
+count is one below its 18 first and single flits, which the run does not
+explain.
 
 Formal
 ------
@@ -182,8 +179,7 @@ The tasks of ``make formal`` run at radix 4 with these depths and reductions:
      - 3
    * - ``tx_credit:pool`` (3 pool sizes)
      - Outstanding credits beyond the reserve never exceed the shared pool,
-       every VC is loaded at link-up, and the reserve left to a VC never
-       exceeds its available credits.
+       and the reserve left to a VC never exceeds its available credits.
      - 4
    * - ``tx_credit:conservation`` (3 pool sizes)
      - Outstanding equals unsent plus held downstream plus still owed plus
@@ -227,6 +223,153 @@ The tasks of ``make formal`` run at radix 4 with these depths and reductions:
    * - ``row_buf:in_order``, ``col_buf:in_order``
      - Every flit is read once, in order per VC.
      - 3
+
+Each proved property should also be stated by concurrent assertions in the
+RTL, which run with ``--assert`` in the Verilator tests of ``make test``
+wherever their module is built. The table gives them task by task. We matched them by reading the harnesses of ``formal/`` and the
+assertions, not by name. A property without a twin below has no RTL assertion
+that states it. The testbench checks named there are not assertions in the
+RTL. Helpers (``_h``) are invariants that make the induction go through, and
+are listed only where the RTL states them too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Task
+     - RTL assertions that state the same property
+     - Not mirrored, and why
+   * - ``free_list:ownership``
+     - ``okr_inbuf`` ``alloc_unowned_a`` (``alloc_unowned_p``),
+       ``occupancy_sum_a`` with ``occupancy_bitmap_a`` (free plus owned slots,
+       summed over the four banks rather than per bank)
+     - ``live_unowned_p``, ``live_distinct_p`` and ``pointers_p``. The RTL
+       does not assert the contents of a free list, only their use at each
+       allocation
+   * - ``inbuf:ownership``
+     - ``okr_inbuf`` ``alloc_unowned_a`` (``alloc_unowned_p`` and
+       ``no_double_alloc_p``, which is the same condition),
+       ``occupancy_sum_a`` (``free_owned_sum_p``), ``occupancy_bitmap_a``
+       (``occupancy_p``), ``residue_owned_a``, ``residue_count_a``.
+       ``free_count_p`` holds by construction, because the free count is the
+       sum of the bank counts
+     - ``live_unowned_p``, ``live_distinct_p`` and ``pointers_p``, as for
+       the free list
+   * - ``inbuf:chains``
+     - ``okr_inbuf`` ``free_read_owned_a``, ``free_walk_owned_a`` and
+       ``free_distinct_a``, which together state ``no_double_free_p``, and
+       ``read_owned_a``
+     - The chain invariants (every owned slot on exactly one chain, in
+       next-pointer order). They need the harness's record of the chain that
+       owns each slot, which the RTL does not keep. The scoreboards of the
+       input buffer and router testbenches check the data and order of every
+       packet
+   * - ``inbuf:traffic``
+     - None needed
+     - A cover task. It shows that the ingress model of the chain task admits
+       the named events
+   * - ``out_vc_alloc:interleave``
+     - ``okr_out_vc_alloc`` ``read_in_packet_a`` (a read that is not the tail
+       is followed by the next flit of the same packet), ``first_once_a``
+       (``first_mark_p``), ``claim_room_a`` (``two_claims_p``),
+       ``disc_unstarted_a`` (``disc_h``), and ``okr_output``
+       ``tx_no_interleave_a`` at the pins
+     - That each read takes the oldest claimed packet. The RTL keeps no
+       claim order beside the head and next slots. The switch and output
+       model checks the order of delivery per VC
+   * - ``out_vc_alloc:handover``
+     - None needed
+     - A cover task
+   * - ``output:glue``
+     - ``okr_output`` ``reset_ends_session_a``, ``session_rise_a`` and
+       ``stale_no_session_a`` (the session rules behind ``session_p``,
+       ``armed_p`` and ``status_p``, in part), ``one_start_a`` (``one_start_p``), ``start_active_a``
+       (``start_session_p``), and ``okr_tx_credit`` ``one_start_a``,
+       ``start_fits_a`` (``start_fits_p``), ``start_session_a`` and
+       ``reload_idle_a``
+     - ``accept_p``, ``reload_p``, ``credit_in_p``, ``pool_sizes_p``,
+       ``link_seen_p``, and the exact match of the session registers with the
+       harness's session model. They tie the port to that model, which the RTL
+       has no copy of
+   * - ``tx_credit:pool`` (3 pool sizes)
+     - ``okr_tx_credit`` ``shared_limit_a`` (``unit_shared_p``) and
+       ``out_range_a`` (``no_carry_h``), ``okr_out_vc_alloc``
+       ``reserve_in_avail_a`` (``reserve_avail_p``, checked while the
+       session is active and port reset clear, so not in the first cycle of
+       port reset)
+     - None. Simulation runs these at the pool sizes of the tests, the proof
+       at three small pairs
+   * - ``tx_credit:conservation`` (3 pool sizes)
+     - ``okr_tx_credit`` ``out_conserved_a`` and ``excess_clipped_a``: the
+       outstanding count equals the load plus the starts less the clipped
+       returns, at the pins
+     - The split into unsent, held, owed and returning credits, and
+       ``no_excess_p``, ``ds_shared_p`` and ``ds_occupancy_p``. They are
+       about the downstream's buffer, which is outside the RTL. The tx BFM of
+       the router testbench checks that no flit overruns the downstream, and
+       both testbenches compare the excess credit count with their model
+   * - ``rx_credit:conservation_low``, ``rx_credit:conservation_high``
+     - ``okr_ingress`` ``credit_conserved_a`` (the upstream's count at the
+       pins equals the accounting's count, less frees not yet applied, plus
+       pending, dropped and returning credits), ``okr_rx_credit``
+       ``owed_conserved_a``, ``owed_bound_a`` and
+       ``pending_no_saturation_a``, ``okr_rx_acct`` ``used_bound_a`` and
+       ``full_outside_session_a`` (parts of ``counts_h`` and ``idle_h``)
+     - The form through held and owed credits. ``credit_conserved_a`` states
+       it through the accounting, which ``rx_credit:pool`` ties to held and
+       owed credits (``used_h``)
+   * - ``rx_credit:residue``
+     - ``okr_rx_credit`` ``owed_is_payable_plus_residue_a``
+       (``owed_residue_p``) and ``payable_within_owed_a``
+     - None
+   * - ``rx_credit:pool``
+     - ``okr_rx_acct`` ``shared_bound_a`` (``shared_pool_p``) and
+       ``shared_matches_vcs_a`` (``shared_h``), ``okr_ingress``
+       ``nothing_free_at_start_a`` (``start_full_p``)
+     - ``no_overrun_p``. It holds only for an upstream that keeps the same
+       accounting, which the RTL cannot see. The router tests compare the
+       overrun count of every port with the model, which predicts overruns
+       only where a test injects them
+   * - ``sw_alloc:locks``
+     - ``okr_switch`` ``no_interleave_a`` and ``packet_starts_a`` (taken from
+       the column channel, apart from the locks), ``okr_sw_alloc``
+       ``lock_owner_grants_a``, ``lock_free_body_a`` and
+       ``body_owns_lock_a`` (``no_interleave_p``), ``credit_range_a``,
+       ``credit_no_excess_a`` and ``credit_no_overdraw_a``, and
+       ``okr_col_buf`` ``count_range_a`` and ``no_overflow_a``
+       (``credit_bound_p``)
+     - None
+   * - ``sw_alloc:bound``
+     - ``okr_sw_alloc`` ``grant_bound_a``, the same count with the same
+       bound, in every size the tests build
+     - The helpers ``urgency_p`` and ``urgent_bound_p``
+   * - ``rr_arb:start_bound``
+     - ``okr_rr_arb`` ``pass_bound_a`` (``start_bound_p``, in the start
+       arbiter where every grant advances the pointer), ``grant_onehot_a``,
+       ``grant_in_req_a`` and ``grant_when_req_a`` (``grant_p``)
+     - None
+   * - ``row_buf:in_order``
+     - ``okr_row_buf`` ``head_valid_a``, ``head_stored_a``,
+       ``head_bypass_a`` and ``count_range_a`` (``head_p``), and
+       ``count_matches_ptrs_a`` (part of ``stored_h``)
+     - ``in_order_p``. The RTL carries no sequence numbers. The switch and
+       output model and the router scoreboard check every flit's data and
+       order
+   * - ``row_buf:traffic``
+     - None needed
+     - A cover task
+   * - ``col_buf:in_order``
+     - ``okr_col_buf`` ``count_range_a``, ``no_overflow_a`` and
+       ``no_underflow_a`` (a read only while the VC holds a flit, part of
+       ``ready_p``)
+     - ``in_order_p``, as for the row buffer, and the other half of
+       ``ready_p`` (a VC with a flit offers it)
+   * - ``col_buf:traffic``
+     - None needed
+     - A cover task
+   * - ``col_buf:drain_bound``
+     - ``okr_col_buf`` ``drain_bound_a``, the same count with the same bound
+     - None
 
 Rx credit tasks
 ~~~~~~~~~~~~~~~
@@ -436,13 +579,13 @@ Every block gained its own reset stage (see Reset release), so every earlier
 layout predates the present RTL. We laid out the congestion, port CSR and
 global CSR blocks again on commit e093db4 with ``make pnr`` at 2 threads, and
 the global CSR block of the Clos build beside it. Their RTL and the SDC are
-the same at 911ec82. The runs took 16 minutes (port CSR), 4 minutes
+those of the present tree. The runs took 16 minutes (port CSR), 4 minutes
 (congestion) and 14 minutes (global CSR, each build), beside test runs on 8
-cores. Every reset pin is timed, and the reset recovery and removal slacks are
-in the README. The figures of the route block (commit ca1edcb) and the switch
-allocator (commit 759ea91) below come from before the reset stages. The
-ingress, output, input buffer and row buffer blocks have no layout figure yet,
-nor have the Clos ingress, route and output blocks.
+cores. The switch allocator followed on commit 82de84b (see below). Every
+reset pin is timed, and the reset recovery and removal slacks are in the
+README. The route block's figure below comes from before the reset stages.
+The ingress, output, input buffer and row buffer blocks have no layout figure
+yet, nor have the Clos ingress, route and output blocks.
 
 The partition comes from one synthesis of the radix-16 tile with its units
 kept, run by hand with the flow's synthesis step outside a make target:
@@ -483,52 +626,24 @@ routing. Its detailed routing was then resumed from the saved global route
 with the flow's own make at 3 threads, and its figures were read by
 ``syn/pnr_report.py`` as ``make pnr`` reads them. The detailed routing took
 about 2 hours 50 minutes and 11.5 GB, on a machine where other work was kept
-small, and ended with no violation. The SDC has changed since only in a
-comment.
+small, and ended with no violation. The block has since gained its reset
+stage and the SDC its reset timing, so this figure is of an older tree.
 
 Switch allocator and row buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The allocator (``okr_sw_alloc``, 9,523 cells) stopped at CTS with setup
--1,474 ps while the SDC gave its head and grant ports half a cycle each. The
-heads come straight from the row buffer's head registers and a grant passes
-about 10 levels of the row buffer, so the SDC now gives the allocator 1,600 ps
-of the cycle between them. We ran the flow's synthesis and floorplan steps for
-``OKR_BLOCK=sw_alloc`` by hand (``syn/pnr.mk``, outside a make target). The
-floorplan's STA at the slow corner gives a worst setup slack of +23 ps,
-against -1,479 ps with the even split. The row buffer's floorplan, timed with
-the same budgets, gives +185 ps. A ``make pnr`` run of the allocator with them
-reached detailed routing and was stopped there, with 469 routing violations
-left in its third pass, so neither block has a layout figure.
+The SDC gives the allocator 1,600 ps of the cycle between the row buffers'
+head registers and the grant registers, because the path from a head to a
+grant is about 35 levels. ``syn/pnr.mk`` gives it 20% utilization and keeps
+its 1,170 pins four tracks apart, because at 40% its pins took half of the
+pin slots and its detailed routing did not converge.
 
-We ran the flow to global routing for the allocator by hand at 40%
-utilization. It had no overflow and used 16.5% of the routing resources (M2
-36%, M3 31%), so the block is not congested as a whole. Its 1,170 ports (498
-of them connected) took half of the pin slots, on every second track along
-whole edges, with runs of up to 21 connected pins within 2 um. ``syn/pnr.mk``
-now gives the allocator 20% utilization and a pin distance of four tracks. The
-same hand run with these settings gave 1,170 pins on 1,648 slots, at most 11
-within 2 um, no overflow, and setup +5 ps after repair at global routing (+9
-ps at 40%).
-
-A ``make pnr`` run of the allocator with these settings stopped in the first
-pass of its detailed routing, at 90% with 1,809 violations, when the job that
-ran it ended. A later run with the lock handover of R5-3 (commit 5622516,
-10,478 cells) met setup by 7 ps at the slow corner after global routing, and
-was stopped at 40% of the first pass of its detailed routing, with 2,559
-violations, to leave the memory to the route block.
-
-The allocator's layout figure comes from a run of commit 759ea91, whose
-switch RTL, SDC and ``syn/pnr.mk`` are unchanged since. We ran the flow's own
-make with the target ``finish`` from a clean clone at 2 threads, as ``make
-pnr`` runs each block, and read the figures with ``syn/pnr_report.py``. It
-met setup by 10 ps after CTS and by 7 ps after global routing at the slow
-corner. Its detailed routing left 3,293, 489, 331, 1 and 0 violations after
-its five passes, and the routed block meets setup by 34 ps at the slow
-corner, on a path of about 33 cells from ``head_side_i`` to ``grant_o``. The
-whole run took 2 hours 34 minutes, of which detailed routing took 2 hours 3
-minutes and at most 5.2 GB, beside the ingress layout and test builds at a
-load of 11 to 15 on 8 cores.
+The allocator's figure comes from ``make pnr`` on commit 82de84b, whose switch
+RTL, SDC and ``syn/pnr.mk`` entries are those of the present tree, at 2
+threads beside the route block's layout and test runs. It met setup by 8 ps at
+the slow corner after global routing. Detailed routing took 20 minutes and at
+most 5.1 GB and ended with no violation, and the whole run took 29 minutes.
+The row buffer has no layout yet.
 
 Ingress
 ~~~~~~~

@@ -309,13 +309,14 @@ on seed 1.
    * - ``port_reset_tail``
      - radix 4 only
      - The release of port reset at a discard's tail (design review DR-2),
-       ten rounds. The stopped neighbor of one output holds every credit that
-       9-flit packets can take, and one 9-flit packet per output VC waits at
-       the head of the column buffer of the next row, with its tail behind
+       thirteen rounds. The stopped neighbor of one output holds every credit
+       that 9-flit packets can take, and one 9-flit packet per output VC waits
+       at the head of the column buffer of the next row, with its tail behind
        it. In the dragonfly build the output is a local port and one input of
        that row a global port, so that the packets take six VCs. Port reset
-       is set and cleared a little later in each round (by half the number of
-       VCs per round), while ``TX_CREDIT_STATUS`` is read back to back and
+       is set and cleared a little later in each of the first ten rounds (by
+       half the number of VCs per round), while ``TX_CREDIT_STATUS`` is read
+       back to back and
        ``ready_o`` is watched at the pin in every cycle. Nothing else is bound
        for the output, so in a round where every packet is discarded a busy tx
        means a discard still running to its tail. ``ready_o`` must then be low
@@ -330,7 +331,12 @@ on seed 1.
        packet is discarded whole or sent whole after the release, the
        discards equal the rise of ``COUNT_CAUSE[17]``, which must not rise
        after ``ready_o``, and each stream then carries its next packet. The
-       clear must fall inside a discard in at least one round.
+       clear must fall inside a discard in at least one round. In the last
+       three rounds one stream sends another 9-flit packet after port reset
+       is set, and the clearing write is issued as soon as its header is seen
+       at ``rx_flit_i``, so that the packet is still on its way to the output
+       at the clear. At least one round must keep a packet across the
+       clear and send it whole after the release.
    * - ``port_reset_uturn``, ``port_reset_uturn_pair``,
        ``port_reset_uturn_wdog``
      - radix 4 only
@@ -396,20 +402,29 @@ on seed 1.
        cycles per round plus 100,000.
    * - ``link_loss``
      - radix 4 only
-     - The case of design review DR-1, nine rounds. A port's link loses a
-       flit each way after its credit was taken. Toward the port it is a
+     - The case of design review DR-1, thirteen rounds. A port's link loses
+       a flit each way after its credit was taken. Toward the port it is a
        middle flit, whose upstream then holds the rest, or a tail lost in one
-       of the last four cycles of the session. From the port it is a header,
-       a payload flit or a tail, one tail again in the last four cycles, and
-       each position comes up at least once. The
+       of the last four cycles of the session. In four rounds it is a header,
+       whose upstream holds the rest, sends the rest whole, or is cut 1 to 4
+       cycles after the loss by ``link_up_i`` falling, and once a header that
+       follows a packet of its VC whose tail was lost and which the
+       open-packet timeout (256 cycles, left to run for 320) has cut. From
+       the port it is a header, a payload flit or a tail, one tail again in
+       the last four cycles, and each position comes up at least once. The
        link goes down within the open-packet timeout and comes back, and
        full load follows on every port. In one round ``link_up_i`` falls
        instead 1 to 4 cycles after a middle flit lost toward the port, while
        the upstream still sends the rest and before its tail, and in two
        rounds 1 to 4 cycles after a header or a payload flit lost from the
        port, before that packet's tail has left. The model settles the packet
-       cut at the rx as one link-down count with the flits that arrived, the
-       packet that left whole as counted in ``TX_PKTS`` and ``TX_FLITS`` but
+       cut at the rx as one link-down count with the flits that arrived. The
+       rest of a packet whose header was lost counts once as framing if a
+       flit of it arrives on a closed VC, and not at all after the timeout,
+       where the packet that lost its tail counts as truncation and the rx
+       discards the headerless rest up to its last flit. Every flit that
+       arrives counts in ``RX_FLITS``. The model settles the packet that
+       left whole as counted in ``TX_PKTS`` and ``TX_FLITS`` but
        never delivered, and the packet cut at the pins as one tx link-down
        count with its flits that left in ``TX_FLITS``, while the sink credits
        the rest of a packet that lost a flit as a receiver credits what it
@@ -963,6 +978,13 @@ test runs in both builds on seed 1.
        also allowed while the buffer holds 192 slots or more, where a read can
        yield to a write. Each phase must hold released packets in both queues
        for at least 100 cycles, and the second must leave a dry queue.
+   * - ``ready_after_discard``
+     - The ingress half of the rise of ``ready_o`` after port reset. Port
+       reset is set, the tx discard flag rises, the link falls, and port
+       reset is cleared 1 to 12 cycles before the flag falls, in a last round
+       with 28 slots held behind a stalled column. ``ready_o`` must be low in
+       every cycle up to the first one with the flag low, and high from the
+       cycle after it, with the held slots still in the buffer.
 
 Route unit tests
 ----------------
@@ -1157,6 +1179,24 @@ the table says otherwise, a test runs in both builds on seed 1.
        dropped 3 cycles later and port reset cleared 10 to 19 cycles after
        that. The tx discard must end within 500 cycles, at least one packet
        must be cut and one discarded whole, and nothing may drain.
+   * - ``reset_discard_tail``
+     - The output half of the rise of ``ready_o`` after port reset, twelve
+       rounds. The sink has paid nothing of its advertisement, so nothing
+       starts, and each row sends two streams of a 9-flit packet and one of
+       random length on eight VCs. Port reset is set, the link falls 2
+       cycles later, and port reset is cleared 3 to 60 cycles after the set.
+       Every column credit of the output is then a discard, and each packet
+       whose flits leave must leave whole. A flit's column credit leaves the
+       cycle after its discard, so the tx discard flag must be high from the
+       cycle before the column credit of each such header to the cycle before
+       that of its tail, and low from the column credit of the last tail on. A
+       packet sent after the clear must not be discarded, every other packet
+       must be discarded whole or delivered in the next session, the tx port
+       reset count must equal the discards, and in some round the clear must
+       come before the last tail. The interface notes do not say in which
+       cycle a discarded flit's column credit leaves, so the test takes that
+       cycle as the cycle of the discard. With ``ready_after_discard`` this
+       gives the two cycles of the interface notes.
    * - ``link_down_discard``
      - Slow 9-flit packets are cut at the pins after 2 to 4 flits, and the
        link falls again while the rest is discarded. At least eight packets
@@ -1189,6 +1229,22 @@ the table says otherwise, a test runs in both builds on seed 1.
        neighbor then stalls while eight VCs send 1- to 9-flit packets, and
        its buffer must fill to within 72 credits with no overrun, before it
        resumes and every packet is delivered with no drain.
+   * - ``drain_clear_timer``
+     - ``WDOG_TIMEOUT`` at 200. One VC streams into an output whose neighbor
+       then stops paying. A ``DRAIN_CLEAR`` pulse halfway to the timeout
+       leaves the entry at exactly the timeout plus 2 cycles after the last
+       return. A pulse in drain must end it in the next cycle, and the VC must
+       stay out of drain for exactly the timeout. A pulse in the cycle the VC
+       would enter drain must keep it out for the cycle after and the timeout
+       beyond it. In these two the flag is checked in every cycle.
+   * - ``disc_turn``
+     - VC 0 drains and keeps discarding from one column buffer while VC 1
+       streams 9-flit packets from the same buffer and VC 5 from another. A
+       VC 3 packet, 400 cycles old, from the discarding buffer must be
+       delivered within 9 * ``NumVcs`` + 64 cycles, the link bound for each
+       of its flits and 64 cycles for the rest of its path. Expected to fail
+       (listed ``xfail``) because of the link turn after a discard
+       (microarchitecture notes, Grant bounds).
    * - ``random``, ``random_stalls``, ``random_sessions``
      - Seeds 1 and 2 (``random``, ``random_stalls``). One to three random
        flows per input with random lengths and gaps, random credit sizes per

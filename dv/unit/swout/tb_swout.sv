@@ -191,6 +191,7 @@ module tb_swout #(
   longint                 sink_next         [NumRows];
   int                     sink_rr           [NumRows];
   int                     sink_held         [NumRows] [NumVcs];
+  bit                     sink_keep         [NumRows] [NumVcs];  // flits never credited
   owe_mode_e              owe_mode          [NumRows];
   int                     owe_delay         [NumRows];
   int                     owe_hold          [NumRows];
@@ -216,6 +217,29 @@ module tb_swout #(
   int                     ignored_index     [NumRows];
   bit                     link_seen         [NumRows];
   bit                     reset_seen        [NumRows];
+
+  // COLUMN BUFFER CONTENTS
+  // Tags of the flits in each column buffer VC, oldest first, so that a column credit names the
+  // flit that left. While an output is watched, each of its column credits and its discard flag
+  // are logged by cycle.
+  typedef struct {
+    longint cyc;
+    int     id;
+    int     index;
+  } col_exit_t;
+
+  typedef struct {
+    longint cyc;
+    bit     busy;
+    bit     port_reset;
+    bit     link_up;
+  } busy_sample_t;
+
+  int                     col_tag_id        [NumRows] [NumRows] [NumVcs] [$];
+  int                     col_tag_index     [NumRows] [NumRows] [NumVcs] [$];
+  int                     exit_watch = -1;
+  col_exit_t              exit_log          [$];
+  busy_sample_t           busy_log          [$];
 
   // COLUMN BUFFER RESIDENCE
   // Flits of one column buffer VC are timed from the column channel to their column credit.
@@ -631,8 +655,13 @@ module tb_swout #(
       for (int o = 0; o < MaxRows; o++) begin
         if ($isunknown(col_out[r][o].valid)) model.error("column channel valid unknown");
         if (col_out[r][o].valid) begin
-          if (o >= NumRows) model.error($sformatf("switch %0d: flit on column channel %0d", r, o));
-          else model.on_col_flit(r, o, col_out[r][o]);
+          if (o >= NumRows) begin
+            model.error($sformatf("switch %0d: flit on column channel %0d", r, o));
+          end else begin
+            model.on_col_flit(r, o, col_out[r][o]);
+            col_tag_id[r][o][col_out[r][o].side.out_vc].push_back(tag_id(col_out[r][o].data));
+            col_tag_index[r][o][col_out[r][o].side.out_vc].push_back(tag_index(col_out[r][o].data));
+          end
           last_activity = cyc;
         end
       end
@@ -641,8 +670,21 @@ module tb_swout #(
       for (int r = 0; r < MaxRows; r++) begin
         if ($isunknown(col_credit_out[o][r].valid)) model.error("column credit valid unknown");
         if (col_credit_out[o][r].valid) begin
-          if (r >= NumRows) model.error($sformatf("output %0d: column credit to row %0d", o, r));
-          else model.on_col_credit(r, o, int'(col_credit_out[o][r].vc));
+          if (r >= NumRows) begin
+            model.error($sformatf("output %0d: column credit to row %0d", o, r));
+          end else begin
+            model.on_col_credit(r, o, int'(col_credit_out[o][r].vc));
+            if (col_tag_id[r][o][col_credit_out[o][r].vc].size() != 0) begin
+              if (o == exit_watch)
+                exit_log.push_back(col_exit_t'{
+                    cyc: cyc,
+                    id: col_tag_id[r][o][col_credit_out[o][r].vc][0],
+                    index: col_tag_index[r][o][col_credit_out[o][r].vc][0]
+                });
+              void'(col_tag_id[r][o][col_credit_out[o][r].vc].pop_front());
+              void'(col_tag_index[r][o][col_credit_out[o][r].vc].pop_front());
+            end
+          end
         end
       end
       if ($isunknown(
@@ -679,7 +721,8 @@ module tb_swout #(
           last_tx[o] = cyc;
           model.on_tx_flit(o, tx_flit[o]);
           due = cyc + sink_delay_min[o] + below(sink_delay_max[o] - sink_delay_min[o] + 1);
-          sink_q[o].push_back(due_t'{due: due, vc: int'(tx_flit[o].vc)});
+          if (sink_keep[o][tx_flit[o].vc]) sink_held[o][tx_flit[o].vc]++;
+          else sink_q[o].push_back(due_t'{due: due, vc: int'(tx_flit[o].vc)});
         end
       end
       link_seen[o]  = link_up[o];
@@ -691,6 +734,13 @@ module tb_swout #(
       end
       drain_prev[o] = drain[o];
     end
+    if (exit_watch >= 0)
+      busy_log.push_back(busy_sample_t'{
+          cyc: cyc,
+          busy: tx_busy[exit_watch],
+          port_reset: cfg[exit_watch].port_reset,
+          link_up: link_up[exit_watch]
+      });
     if (trace) print_trace();
   endfunction
 
@@ -804,8 +854,16 @@ module tb_swout #(
       for (int v = 0; v < NumVcs; v++) begin
         drain_rise[o][v] = -1;
         drain_fall[o][v] = -1;
+        sink_keep[o][v]  = 1'b0;
       end
     end
+    foreach (col_tag_id[r, o, v]) begin
+      col_tag_id[r][o][v].delete();
+      col_tag_index[r][o][v].delete();
+    end
+    exit_watch = -1;
+    exit_log.delete();
+    busy_log.delete();
     gcfg = '0;
     for (int t = 0; t < NumTrafficClasses; t++) gcfg.clos_weight[t] = 8'd1;
   endfunction
@@ -2334,6 +2392,174 @@ module tb_swout #(
       model.error("the watchdog drained during the port reset sweep");
   endtask
 
+  // DISCARD END AFTER PORT RESET
+  // The output's half of the rule for ready_o after port reset. tx_discard_busy_o is high in every
+  // cycle in which a packet that the tx began to discard in port reset is in the middle, from its
+  // header's column credit to its tail's, and low from the cycle after the column credit of the
+  // last such tail. The ingress half raises ready_o in the cycle after that, which gives the two
+  // cycles of the interface notes. The sink has paid nothing of its advertisement, so no packet
+  // starts and every column credit of the output in port reset is a discard. Two streams per
+  // row share each column buffer, so their tails come late, and port reset is cleared at a
+  // delay that walks across the discards.
+  localparam int unsigned DiscardTailRounds = 12;
+
+  task automatic test_reset_discard_tail();
+    int     out_row;
+    int     cleared_inside;
+    longint counted_before;
+    start_test();
+    out_row = 1 % NumRows;
+    cfg_drv[out_row].wdog_timeout = '0;  // only port reset discards
+    model.allow_missing[out_row] = 1'b1;
+    model.port_reset_cuts[out_row] = 1'b1;
+    sink_stuck[out_row] = 1'b1;
+    links_up();
+    cleared_inside = 0;
+    for (int round = 0; round < int'(DiscardTailRounds); round++) begin
+      int     ids       [$];
+      int     late;
+      int     discarded;
+      longint first_exit[int];
+      longint last_exit [int];
+      int     exits     [int];
+      longint clear_at;
+      longint last_tail;
+      longint quiet_from;
+      longint sent_before;
+      string  where;
+      where = $sformatf("reset_discard_tail round %0d", round);
+
+      // Two streams per row, each a 9-flit packet and one of random length, on eight VCs
+      for (int r = 0; r < NumRows; r++) begin
+        for (int k = 0; k < 2; k++) begin
+          int source;
+          int vc;
+          source = input_at(r, r + k);
+          vc = (2 * r + k + round) % NumVcs;
+          ids.push_back(inject(source, out_row, vc, 9, 0));
+          ids.push_back(inject(source, out_row, vc, 1 + below(9), 0));
+        end
+      end
+      for (int i = 0; i < ids.size(); i += 2) wait_in_column(ids[i], where);
+      wait_cycles(20);
+
+      // Port reset, the link dropped by the link layer, and the clear after a delay
+      exit_log.delete();
+      busy_log.delete();
+      exit_watch = out_row;
+      sent_before = model.tx_flits[out_row];
+      counted_before = model.count_of(out_row, CauseTxPortReset);
+      cfg_drv[out_row].port_reset = 1'b1;
+      wait_cycles(2);
+      link_drv[out_row] = 1'b0;
+      wait_cycles(1 + 5 * round + below(3));
+      cfg_drv[out_row].port_reset = 1'b0;
+      late = -1;
+      if (round % 3 == 2) late = inject(input_at(0, 0), out_row, round % NumVcs, 1 + below(9), 0);
+
+      // The discards end, then a quiet window
+      quiet_from = cyc;
+      while (cyc - quiet_from < 100) begin
+        @(posedge clk);
+        if (tx_busy[out_row] || (exit_log.size() != 0 && exit_log[$].cyc > quiet_from))
+          quiet_from = cyc;
+        if (busy_log.size() > 4000) begin
+          model.error($sformatf("%s: tx discard still busy 4000 cycles after port reset", where));
+          finish_test();
+        end
+      end
+      exit_watch = -1;
+      if (model.tx_flits[out_row] != sent_before)
+        model.error($sformatf("%s: a flit left with the advertisement unpaid", where));
+
+      // Each packet seen leaving a column buffer was discarded whole
+      foreach (exit_log[i]) begin
+        int id;
+        id = exit_log[i].id;
+        if (!exits.exists(id)) begin
+          exits[id] = 0;
+          first_exit[id] = exit_log[i].cyc;
+        end
+        if (exit_log[i].index != exits[id])
+          model.error($sformatf("%s: packet %0d left its column buffer with flit %0d after %0d flits",
+                                where, id, exit_log[i].index, exits[id]));
+        exits[id]++;
+        last_exit[id] = exit_log[i].cyc;
+      end
+      last_tail = -1;
+      discarded = 0;
+      foreach (exits[id]) begin
+        if (id == late)
+          model.error($sformatf("%s: packet %0d, which reached the output after the clear, was discarded",
+                                where, id));
+        if (exits[id] != model.pkts[id].len)
+          model.error($sformatf("%s: discard of packet %0d stopped after %0d of %0d flits",
+                                where, id, exits[id], model.pkts[id].len));
+        if (last_exit[id] > last_tail) last_tail = last_exit[id];
+        discarded++;
+      end
+      if (discarded == 0) model.error($sformatf("%s: nothing was discarded in port reset", where));
+      if (model.count_of(out_row, CauseTxPortReset) - counted_before != discarded)
+        model.error($sformatf("%s: %0d packets discarded, COUNT_CAUSE[17] rose by %0d", where,
+                              discarded, model.count_of(out_row, CauseTxPortReset) - counted_before));
+
+      // The discard flag against the column credits
+      clear_at = -1;
+      foreach (busy_log[i]) begin
+        busy_sample_t s;
+        s = busy_log[i];
+        if (clear_at < 0 && i > 0 && !s.port_reset) clear_at = s.cyc;
+        // A flit's column credit leaves the cycle after its discard
+        if (s.cyc >= last_tail && s.busy)
+          model.error($sformatf("%s: tx_discard_busy_o high in cycle %0d, %0d cycles after the discard of the last tail",
+                                where, s.cyc, s.cyc - last_tail + 1));
+        if (s.cyc < last_tail && !s.busy) begin
+          foreach (exits[id]) begin
+            if (s.cyc >= first_exit[id] - 1 && s.cyc < last_exit[id])
+              model.error($sformatf("%s: tx_discard_busy_o low in cycle %0d, inside the discard of packet %0d (cycles %0d to %0d)",
+                                    where, s.cyc, id, first_exit[id] - 1, last_exit[id] - 1));
+          end
+        end
+      end
+      if (clear_at >= 0 && clear_at <= last_tail) cleared_inside++;
+      metrics.push_back($sformatf(
+                        "METRIC reset_discard_tail round=%0d discarded=%0d clear_to_last_tail=%0d",
+                        round, discarded, last_tail - clear_at));
+
+      // The next session delivers every packet that was not discarded
+      sink_stuck[out_row] = 1'b0;
+      link_drv[out_row] = 1'b1;
+      wait_cycles(4);
+      wait_quiet(5000, where);
+      foreach (ids[i]) begin
+        bit gone;
+        gone = exits.exists(ids[i]);
+        if (gone == (model.pkts[ids[i]].tail_cycle >= 0))
+          model.error($sformatf("%s: packet %0d %s", where, ids[i],
+                                gone ? "was both discarded and delivered" : "was neither discarded nor delivered"));
+      end
+      if (late >= 0 && model.pkts[late].tail_cycle < 0)
+        model.error($sformatf("%s: packet %0d sent after the clear was not delivered", where, late));
+
+      // A session with the advertisement unpaid for the next round
+      link_drv[out_row] = 1'b0;
+      wait_cycles(4);
+      sink_stuck[out_row] = 1'b1;
+      link_drv[out_row] = 1'b1;
+      wait_cycles(4);
+    end
+    metrics.push_back($sformatf("METRIC reset_discard_tail rounds=%0d clear_inside_discard=%0d",
+                                DiscardTailRounds, cleared_inside));
+    if (cleared_inside == 0) model.error("port reset was never cleared before the last tail was discarded");
+    sink_stuck[out_row] = 1'b0;
+    link_drv[out_row] = 1'b0;
+    wait_cycles(4);
+    link_drv[out_row] = 1'b1;
+    wait_cycles(4);
+    wait_quiet(3000, "reset_discard_tail");
+    final_checks("reset_discard_tail");
+  endtask
+
   // LINK-DOWN DURING A DISCARD
   // Slow 9-flit packets are cut at the pins, so the head discards the rest of the packet as it
   // trickles in, and the link falls a second time during that discard.
@@ -2972,6 +3198,201 @@ module tb_swout #(
     final_checks("link share");
   endtask
 
+  // DRAIN_CLEAR AND THE TIMER
+  // One VC streams into an output whose neighbor then stops paying. A clear before the
+  // timeout changes nothing. A clear in drain ends it and restarts the timer, so the VC drains
+  // again the timeout after. A clear in the cycle the VC would enter drain keeps it out and
+  // restarts the timer the same way.
+  int probe_row = -1;
+  int probe_vc = 0;
+  int probe_left = -1;  // flits of probe_vc not credited after its latest return
+
+  always @(negedge clk) begin
+    if (probe_row >= 0 && model != null && model.sink[probe_row].last_return[probe_vc] == cyc)
+      probe_left = model.sink[probe_row].outstanding[probe_vc];
+  end
+
+  // Drives a DRAIN_CLEAR pulse of one VC in cycle when, as the monitor numbers cycles.
+  task automatic clear_drain_in(int out_row, int vc, longint when);
+    @(negedge clk);
+    if (cyc > when - 1) begin
+      model.error($sformatf("DRAIN_CLEAR for cycle %0d asked in cycle %0d", when, cyc));
+      finish_test();
+    end
+    while (cyc < when - 1) @(negedge clk);
+    cfg_drv[out_row].drain_clear[vc] = 1'b1;
+  endtask
+
+  // Checks one VC's drain flag in every cycle from first to rise_at, where it must rise, and
+  // drives a DRAIN_CLEAR pulse in cycle clear_at if that is not negative.
+  task automatic expect_drain_rise(int out_row, int vc, longint first, longint rise_at,
+                                   longint clear_at, string where);
+    forever begin
+      @(negedge clk);
+      if (cyc == clear_at - 1) cfg_drv[out_row].drain_clear[vc] = 1'b1;
+      if (cyc >= first && drain[out_row][vc] != (cyc >= rise_at)) begin
+        model.error($sformatf(
+                    "%s: VC %0d drain %0d in cycle %0d, rise expected in cycle %0d",
+                    where,
+                    vc,
+                    drain[out_row][vc],
+                    cyc,
+                    rise_at
+                    ));
+        finish_test();
+      end
+      if (cyc >= rise_at) break;
+    end
+  endtask
+
+  task automatic test_drain_clear_timer();
+    int     out_row;
+    int     a;
+    int     vc;
+    int     timeout;
+    longint stop_at;
+    longint first_clear;
+    longint last_return;
+    longint cleared;
+    longint meet;
+    longint first_rise;
+    out_row = 1 % NumRows;
+    vc = 3;
+    timeout = 200;
+    start_drain_test(out_row, timeout);
+    links_up();
+    a = input_at(2, 1);
+    add_flow(a, out_row, vc);
+    set_source(a, 9'b111111111, -1, 3);
+    probe_row = out_row;
+    probe_vc  = vc;
+    wait_cycles(300);
+    if (drain[out_row] != 0) model.error("drain while credits flow");
+
+    // The neighbor stops. A clear halfway to the timeout leaves the entry time alone.
+    sink_stuck[out_row] = 1'b1;
+    stop_at = cyc;
+    first_clear = stop_at + timeout / 2;
+    clear_drain_in(out_row, vc, first_clear);
+    wait_drain(out_row, NumVcs'(1) << vc, 2 * timeout, "drain_clear_timer");
+    last_return = model.sink[out_row].last_return[vc];
+    if (probe_left <= 0)
+      model.error($sformatf(
+                  "setup: %0d flits in flight after the last return in cycle %0d (stop %0d)",
+                  probe_left,
+                  last_return,
+                  stop_at
+                  ));
+    if (first_clear <= last_return || first_clear >= last_return + timeout + 1)
+      model.error(
+          $sformatf(
+          "setup: first clear in cycle %0d, last return in cycle %0d", first_clear, last_return));
+    first_rise = drain_rise[out_row][vc];
+    if (first_rise != last_return + timeout + 2 || drain_fall[out_row][vc] >= 0)
+      model.error($sformatf(
+                  "VC %0d entered drain %0d cycles after its last return, cleared on the way, expected %0d",
+                  vc,
+                  drain_rise[out_row][vc] - last_return,
+                  timeout + 2
+                  ));
+
+    // A clear in drain ends it in the next cycle and restarts the timer
+    wait_cycles(40);
+    cleared = cyc + 3;
+    clear_drain_in(out_row, vc, cleared);
+    expect_drain_rise(out_row, vc, cleared + 1, cleared + 1 + timeout, -1, "clear in drain");
+
+    // The clear meets the expiry: end the drain, then clear again in the cycle the VC would
+    // enter drain
+    wait_cycles(30);
+    cleared = cyc + 3;
+    meet = cleared + timeout;
+    clear_drain_in(out_row, vc, cleared);
+    expect_drain_rise(out_row, vc, cleared + 1, meet + 1 + timeout, meet, "clear at the expiry");
+    metrics.push_back($sformatf(
+                      "METRIC drain_clear_timer timeout=%0d first_drain_after_last_return=%0d",
+                      timeout,
+                      first_rise - last_return
+                      ));
+    probe_row = -1;
+
+    // The neighbor pays again
+    sink_stuck[out_row] = 1'b0;
+    stop_sources();
+    wait_quiet(20000, "drain_clear_timer");
+    final_checks("drain_clear_timer");
+    if (model.missing[out_row] == 0) model.error("the drains discarded nothing");
+  endtask
+
+  // LINK TURN AFTER A DISCARD
+  // VC 0 drains and keeps its column buffer at row 0 discarding, while VC 1 streams from the
+  // same buffer and VC 5 from another. Each link read of VC 1 gives that buffer's next cycle
+  // to a discard. VC 3's packet, started from the same buffer, must still be granted within
+  // NumVcs cycles for each of its flits.
+  task automatic test_disc_turn();
+    int out_row;
+    int drained;
+    int streamer;
+    int other;
+    int late;
+    int timeout;
+    int id;
+    int asked;
+    int granted;
+    longint injected;
+    out_row = NumRows - 1;
+    timeout = 100;
+    start_drain_test(out_row, timeout);
+    links_up();
+    drained  = input_at(0, 0);
+    streamer = input_at(0, 1);
+    late     = input_at(0, 2);
+    other    = input_at(1, 0);
+    add_flow(drained, out_row, 0);
+    set_source(drained, len_mask(9), -1, 3);
+    add_flow(streamer, out_row, 1);
+    set_source(streamer, len_mask(9), -1, 3);
+    add_flow(other, out_row, 5);
+    set_source(other, len_mask(9), -1, 3);
+    sink_keep[out_row][0] = 1'b1;
+    wait_drain(out_row, 8'b0000_0001, 4 * timeout + 1000, "disc_turn");
+    wait_cycles(300);
+
+    // One packet on VC 3 from the discarding buffer, 400 cycles old so that it wins the
+    // subswitch by age. The link bound lets each of its 9 flits wait NumVcs cycles, and its
+    // start, the pipeline and the zero-load budget add the rest.
+    id = inject(late, out_row, 3, MaxPktFlits, 400);
+    injected = cyc;
+    asked = 0;
+    granted = 0;
+    while (model.pkts[id].tail_cycle < 0 && cyc - injected < 2000) begin
+      @(negedge clk);
+      if (g_output[NumRows-1].u_output.link_req[3]) asked++;
+      if (g_output[NumRows-1].u_output.link_grant[3]) granted++;
+    end
+    metrics.push_back($sformatf(
+                      "METRIC disc_turn vc3_delivered_after=%0d limit=%0d vc3_link_requests=%0d vc3_link_grants=%0d",
+                      (model.pkts[id].tail_cycle < 0) ? -1 : model.pkts[id].tail_cycle - injected,
+                      MaxPktFlits * NumVcs + 64,
+                      asked,
+                      granted
+                      ));
+    if (model.pkts[id].tail_cycle < 0 ||
+        model.pkts[id].tail_cycle - injected > MaxPktFlits * NumVcs + 64)
+      model.error($sformatf(
+                  "VC 3 packet %0d not delivered within %0d cycles while VCs 1 and 5 stream and VC 0 drains",
+                  id,
+                  MaxPktFlits * NumVcs + 64
+                  ));
+
+    stop_sources();
+    sink_keep[out_row][0] = 1'b0;
+    wait_cycles(200);
+    release_hold(out_row);
+    wait_quiet(20000, "disc_turn");
+    final_checks("disc_turn");
+  endtask
+
   // RANDOM TRAFFIC
   // Plain traffic has neighbor stalls well under the watchdog, so nothing may be lost. With
   // stalls, neighbors also stall past the watchdog and software clears drains. With sessions,
@@ -3137,12 +3558,15 @@ module tb_swout #(
       "drain_burst":       test_drain_burst();
       "link_down_sweep":   test_link_down_sweep();
       "port_reset_sweep":  test_port_reset_sweep();
+      "reset_discard_tail": test_reset_discard_tail();
       "link_down_discard": test_link_down_discard();
       "kept_start":        test_kept_start();
       "link_up_timeout":   test_link_up_timeout();
       "link_wait":         test_link_wait();
       "shown_at_down":     test_shown_at_down();
       "large_credits":     test_large_credits();
+      "drain_clear_timer": test_drain_clear_timer();
+      "disc_turn":         test_disc_turn();
       "random":            test_random(RandomPlain);
       "random_stalls":     test_random(RandomStalls);
       "random_sessions":   test_random(RandomSessions);

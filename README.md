@@ -100,33 +100,33 @@ what they left out is in the sign-off notes.
 
 | Figure | Target | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| `make ci` on a clean clone, `JOBS=8`, 8 cores | aims at half an hour | 15 minutes 1 second and 88 CPU minutes (82 user, 6 system), 408 tests with no unexpected failure | `make ci` | 911ec82 |
+| `make ci` on a clean clone, `JOBS=8`, 8 cores | aims at half an hour | 33 minutes 12 seconds beside other test runs on the same cores (CPU time not measured), 417 tests with no unexpected failure and 3 expected ones | `make ci` (through `.ci/run`, empty `HOME`) | acc133d |
 | Zero-load latency, header in to header out, 1 / 5 / 9 flits, radix 4 and 16, both builds | at most 24 cycles | 17 / 17 / 20 cycles | `make test` (`latency`) | not recorded |
-| The same at radix 64, both builds | at most 24 cycles | 17 / 17 / 20 cycles | `make accept` (`latency`) | 966075e |
-| Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 95.1% dragonfly, 98.2% Clos | `make accept` (`throughput`) | 966075e |
-| The same with all traffic on one VC | reported | 91.3% in both builds | `make accept` (`throughput_1vc`) | 966075e |
-| Bad neighbor at radix 64, 1 packet in 500 damaged in each class under full load | no good packet lost, every bad packet counted once | no good packet lost and every counter exact in both builds. Dragonfly 126,341 and Clos 126,294 packets delivered, 221 to 280 damaged in each class, with 274 and 262 link-downs mid-packet | `make accept` (`bad_neighbor`) | 9981e1c |
+| The same at radix 64, both builds | at most 24 cycles | 17 / 17 / 20 cycles | `make accept` (`latency`) | 57f2592 |
+| Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 95.0% dragonfly, 98.2% Clos | `make accept` (`throughput`) | 57f2592 |
+| The same with all traffic on one VC | reported | 91.4% in both builds | `make accept` (`throughput_1vc`) | 57f2592 |
+| Bad neighbor at radix 64, 1 packet in 500 damaged in each class under full load | no good packet lost, every bad packet counted once | no good packet lost other than those cut at the tx pins by a link-down, and every counter exact, tx link down included, in both builds. Dragonfly 126,364 and Clos 126,199 packets delivered, 217 to 294 damaged in each class, with 273 and 262 link-downs mid-packet. The run does not report how many packets were cut at the tx pins, which the tx link down counters hold. Each of the 49 middle and 17 last flits (dragonfly) and 34 and 5 (Clos) shown at the pins as a link fell left its packet to be cut. Without the link-down class no good packet was lost, with 126,734 and 126,732 packets delivered | `make accept` (`bad_neighbor`, `bad_neighbor_links_up`) | 57f2592 |
 | Stuck output, first discard after the last credit (the limit runs from the cycle the watchdog can start, see the test plan, Router tests) | timeout + 64 = 320 cycles | 269 and 274 cycles at radix 4, 293 at radix 16, seen at `irq_o` | `make test` (`stuck_output`) | not recorded |
 | The same with the link held down, and with the neighbor resuming in mid-drain | 320 cycles | 263 to 274 cycles at radix 4 (both tests), 265 and 271 at radix 16 (`stuck_link_down`, the only one of the two at radix 16) | `make test` (`stuck_link_down`, `stuck_resume`) | not recorded |
 | Stuck output, worst change of the other outputs' rate over 10,000 cycles, radix 4 and 16 | at most 5% | 0.3% at radix 4, 0.7% at radix 16. With the link held down 0.6% at radix 4 and 1.8% at radix 16 | `make test` (`stuck_output`, `stuck_link_down`) | not recorded |
-| Stuck output at radix 64, first discard after the last credit, and the other outputs' rate | 320 cycles, at most 5% | 266 cycles dragonfly, 267 Clos, seen at `irq_o`, and 0.7% in both builds | `make accept` (`stuck_output`) | 966075e, and ffbe790 with the same figures |
-| The same with the link held down, radix 64 | 320 cycles, at most 5% | 258 cycles and 0.8% dragonfly, 264 cycles and 0.8% Clos | `make accept` (`stuck_link_down`) | 966075e |
-| The same with the neighbor resuming in mid-drain, radix 64 | 320 cycles | 266 cycles dragonfly, 267 Clos | `make accept` (`stuck_resume`) | 966075e |
+| Stuck output at radix 64, first discard after the last credit, and the other outputs' rate | 320 cycles, at most 5% | 266 cycles dragonfly, 267 Clos, seen at `irq_o`, and 0.7% in both builds | `make accept` (`stuck_output`) | 57f2592 |
+| The same with the link held down, radix 64 | 320 cycles, at most 5% | 262 cycles and 0.8% dragonfly, 264 cycles and 0.8% Clos | `make accept` (`stuck_link_down`) | 57f2592 |
+| The same with the neighbor resuming in mid-drain, radix 64 | 320 cycles | 266 cycles dragonfly, 267 Clos | `make accept` (`stuck_resume`) | 57f2592 |
 | Route around congestion, traffic for the slow group with adaptivity on against off, dragonfly | at least 2 times | 4.97 times at radix 4, 28.0 times at radix 16 | `make test` (`adaptive_detour`) | not recorded |
-| The same at radix 64, one of 32 global ports credited at a quarter of line rate | at least 2 times | 116 times (29.08 against 0.25 flits a cycle) | `make accept` (`adaptive_detour`) | 966075e |
-| All 63 other inputs converging on one output at radix 64, 4,000 cycles after 1,000 of warm-up | every packet delivered, no input starved (testbench floor of half the fair share, 31 flits, and at most 4,608 cycles between packets of one input) | output busy every cycle. Least-served input 42 flits dragonfly, 31 Clos (exactly at the floor). Longest gap 881 cycles dragonfly, 2,080 Clos | `make accept` (`hotspot`) | 966075e |
-| All 63 other inputs converging on one output at radix 64, 20,000 cycles, packets per input against the stated share P = T / (NumRows * n) | every input within 4 * sqrt(P) of P (about 62.5 +- 31.6 packets) | seeds 1 to 3 passed in both builds, output busy every cycle. Least and most of the share: dragonfly 0.876 and 1.131, Clos 0.734 and 1.211 | `make accept` (`converge_share`) | not recorded (later than 966075e) |
+| The same at radix 64, one of 32 global ports credited at a quarter of line rate | at least 2 times | 118 times (29.45 against 0.249 flits a cycle) | `make accept` (`adaptive_detour`) | 57f2592 |
+| All 63 other inputs converging on one output at radix 64, 4,000 cycles after 1,000 of warm-up | every packet delivered, no input starved (testbench floor of half the fair share, 31 flits, and at most 4,608 cycles between packets of one input) | output busy every cycle. Least-served input 32 flits dragonfly, 35 Clos. Longest gap 632 cycles dragonfly, 1,182 Clos | `make accept` (`hotspot`) | 57f2592 |
+| All 63 other inputs converging on one output at radix 64, 20,000 cycles, packets per input against the stated share P = T / (NumRows * n) | every input within 4 * sqrt(P) of P (about 62.5 +- 31.6 packets) | seeds 1 to 3 passed in both builds, output busy every cycle. Least and most of the share: dragonfly 0.979 and 1.021, Clos 0.928 and 1.055 | `make accept` (`converge_share`) | 57f2592 |
 | The same at radix 16, 36,000 cycles | as above | seed 1 (in `make test`) and seeds 2 to 5 (`make test SEEDS=1-5`) passed in both builds, every input between 0.911 and 1.128 of its share | `make test` (`converge_share`) | not recorded |
 | Clos up-port load at full load, worst 1,000-cycle slice against the fair share, radix 4 and 16 | within the testbench's 40% | 3% at radix 4, 4% at radix 16 | `make test` (`up_balance`) | not recorded |
-| The same at radix 64 | within the testbench's 40% | 4% | `make accept` (`up_balance`) | 966075e |
+| The same at radix 64 | within the testbench's 40% | 5% | `make accept` (`up_balance`) | 57f2592 |
 | Credit round trip of this router as a downstream, zero load, from a flit at `rx_flit_i` to its credit at `rx_credit_o` | flit i of a packet returned in cycle max(h + 11, t + 6) + i (interface notes, Stuck-output watchdog) | 11, 11 and 14 cycles per flit for 1-, 5- and 9-flit packets, every flit exactly as stated, radix 4 and 16, both builds | `make test` (`credit_round_trip`) | not recorded |
 | Full load on every VC behind sinks that return credits as this router does, `WDOG_TIMEOUT` 150 | no VC drains, wait for a return at most 149 cycles | no drain, no packet lost. Worst wait 96 / 57 cycles dragonfly, 99 / 101 Clos (radix 4 / 16) | `make test` (`wdog_neighbor`) | not recorded |
 | Port ready again after a link-down under full load | none set (testbench bound 8 cycles) | 3 cycles after `link_up_i` falls, no good packet lost | `make test` (`link_flap`) | not recorded |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) | not recorded |
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) | not recorded |
-| Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each | `make mutants` | 911ec82 |
-| Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,908 of 2,915) and 98.0% of branches (201 of 205) for the design, every unit at 98.9% of lines and 94.1% of branches or more, 95 of 95 cover points hit, over the 408 tests that passed | `make coverage` | 911ec82 |
-| Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached (tasks in the sign-off notes, Formal), in 99 seconds and 366 CPU seconds with eight tasks at a time. The manual task `inbuf:chains_16` is left out | `make formal` | 911ec82 |
+| Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each, by a failed check or a failed assertion (a time-out or build failure never counts) | `make mutants` | acc133d |
+| Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,902 of 2,909) and 98.1% of branches (203 of 207) for the design, every unit at 98.9% of lines and 94.1% of branches or more, 95 of 95 cover points hit, over the 414 tests that passed | `make coverage` | acc133d |
+| Formal proofs, radix 4 | every task proved | 21 properties proved by k-induction and 4 cover checks reached (tasks in the sign-off notes, Formal), in 168 seconds and 481 CPU seconds with eight tasks at a time. The manual task `inbuf:chains_16` is left out | `make formal` | acc133d |
 | Worst setup slack at 400 MHz, slow corner, after synthesis, no wire delays or clock uncertainty | 0 ps or more | dragonfly: tile +419 ps, router +769 ps. Clos: tile +412 ps, router +816 ps (hold +47 and +67 ps in both) | `make synth` | 7b62a35 |
 | Reset recovery and removal at 400 MHz, slow corner, after synthesis, between every two reset stages | no negative slack, no untimed set or reset pin | both builds: tile +989 / +72 ps, router +582 / +65 ps, synchronizer to the 64 tile reset pins +2,131 / +353 ps, no pin untimed (the synchronizer's two take the asynchronous `rst_ni`) | `make synth` | 7b62a35 |
 | Tile size at radix 64 | none set | dragonfly 322,700 cells and 78 RAM macros (switch 129,700, input buffer 74,900, output 45,400, route 35,000, ingress 28,900, port CSR 7,200), Clos 318,200 | `make synth` | 7b62a35 |
@@ -135,7 +135,7 @@ what they left out is in the sign-off notes.
 | Layout, radix-16 global CSR block, dragonfly, 7,710 cells | as above | setup +508 / +950 ps, hold +28 / +28 ps, recovery +1,284 / +1,272 ps, removal +41 / +45 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
 | Layout, radix-16 global CSR block, Clos, 7,684 cells | as above | setup +550 / +947 ps, hold +30 / +29 ps, recovery +1,279 / +1,271 ps, removal +46 / +44 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
 | Layout, radix-16 route block, dragonfly, 33,524 cells and 8 RAM macros | routed, no DRC, no negative setup or hold slack at either corner | setup +56 / +674 ps, hold +52 / +20 ps, 0 DRC, 0 unrouted | `make pnr` (detailed routing resumed by hand, see the sign-off notes, Layout) | ca1edcb (before the reset stages) |
-| Layout, radix-16 switch allocator, dragonfly, 11,872 cells | routed, no DRC, no negative setup or hold slack at either corner | setup +34 / +869 ps, hold +33 / +39 ps, 0 DRC, 0 unrouted | `make pnr` (the flow's `finish` from a clean clone, read by `syn/pnr_report.py`, see the sign-off notes, Layout) | 759ea91 (before the reset stages) |
+| Layout, radix-16 switch allocator, dragonfly, 11,849 cells | routed, no DRC, no negative setup, hold, recovery or removal slack at either corner, no untimed reset pin | setup +34 / +867 ps, hold +30 / +38 ps (slow / fast), recovery +1,276 / +1,272 ps, removal +51 / +42 ps, 0 DRC, 0 unrouted | `make pnr` | 82de84b |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset in the dragonfly and Clos builds (561,622 and 561,551 cells, with 128 RAM macros each) | `make gls_reset` | 7b62a35 |
 | Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist, with 1,600 packets (7,817 flits) delivered in 6,529 cycles and 0 errors, and `clos2x2` `random` seed 1 on the Clos netlist, with 1,600 packets (7,980 flits) in 7,732 cycles and 0 errors. Both match the RTL run of the same test | `make gls_test` | 7b62a35 |
 
@@ -144,9 +144,27 @@ output load.
 
 ## Known issues
 
-One test in `dv/tests.list` is marked `xfail`, `wdog_neighbor` seed 20 of the
-dragonfly build (see below), and none in `dv/accept.list`. Each issue below
-gives its reason, and the sign-off notes give the runs behind it.
+Three tests in `dv/tests.list` are marked `xfail`: the switch and output
+test `disc_turn` in both builds and `wdog_neighbor` seed 20 of the dragonfly
+build (both below). None in `dv/accept.list` is. Each issue below gives its
+reason, and the sign-off notes give the runs behind it.
+
+- The output's link arbiter can starve a VC. After each link read of a
+  column buffer that has discards waiting, that buffer's VCs are masked for
+  a cycle so that the discard can go ahead. A VC of another row wins the
+  masked cycle and moves the round-robin pointer past the starved VC, so a
+  VC of the first row that stands behind a streaming VC of its own row can
+  wait without limit. `disc_turn` (VC 0 draining and VC 1 streaming in row
+  0, VC 5 in row 1) shows the VC 3 packet undelivered after 2,000 cycles
+  against a bound of 136. The grant-bound assertions restart their counts
+  when the request drops in the masked cycle, so none fires.
+- Some grant bounds and proved properties have no simulation check. The
+  bound of the input buffer's 64-queue scheduler in cycles is not checked
+  (only its 63 picks), the output VC claim's count restarts whenever the VC
+  cannot take a claim, and the ingress discard arbiter has no bound while an
+  upstream sends a packet-cutting first flit every cycle (microarchitecture
+  notes, Grant bounds). The proved properties without a simulation twin are
+  listed in the sign-off notes (Formal).
 
 - The three companion blocks of the requirements (the link layer with FEC and
   selective replay, the in-network reduction engine, and the NIC-side
@@ -156,11 +174,6 @@ gives its reason, and the sign-off notes give the runs behind it.
   downstream has room for, and the downstream drops it. `bad_neighbor`
   injects excess credits only on VC 7, which carries no traffic, so its
   figure does not cover this case.
-
-- The radix-64 runs predate several RTL changes (sign-off notes, Acceptance
-  runs at radix 64), among them the reset release stages, the port reset
-  rule and the RAM read model. They will be measured again on the release
-  tree.
 - The buffered reset trees are timed only by the radix-16 layouts. The
   radix-64 trees of the input buffer, output, route unit and switch are
   larger and are never timed buffered. The reset segments outside the units
@@ -175,15 +188,9 @@ gives its reason, and the sign-off notes give the runs behind it.
 - The reset wrapper gates its output with `rst_ni` in simulation only, so
   that a stage with a random start value is low before the first clock
   edge. The netlist has no such gate.
-- After a port reset `ready_o` rises two cycles after the last tail of a
-  tx discard begun in port reset. No test checks those two cycles exactly,
-  because that tail cannot be seen at the pins. `port_reset_tail` bounds it.
 - In gate-level simulation, arrays of 4,096 bits or fewer are flops in the
   netlist and hold their last read word, so only the RAMs that map to
   macros give undefined reads there.
-- The radix-64 bad-neighbor figures come from commit 9981e1c rather than
-  966075e, because the testbench of 966075e took down one port's link at a
-  time and reached only about 1 packet in 780 in the link-down class.
 - Design review R5-3 is fixed for headers of saturated age. Below saturated
   age a header that waits on a column VC lock can still miss handovers for
   up to 511 cycles from its arrival, which the stream bound of the interface
@@ -191,11 +198,13 @@ gives its reason, and the sign-off notes give the runs behind it.
   stays within that bound (worst 1,696 against 5,908 cycles in clos4x4 seed
   1, and at most 1,696 in seeds 1 to 5 of both radix-16 builds), but the
   bound is not proved for every case.
-- The Clos `hotspot` at radix 64 (4,000 cycles) gave its least-served input
-  exactly the testbench's floor of half the fair share, because each input
-  sends only about 12 packets in that window. The share over 20,000 cycles is
-  stated in the interface notes and checked by `converge_share`. `hotspot`
-  keeps its floor.
+- `hotspot` at radix 64 (4,000 cycles) has little margin over the
+  testbench's floor of half the fair share (31 flits), because each input
+  sends only about 12 packets in that window. Its least-served input got 32
+  flits in the dragonfly build and 35 in Clos, and an earlier run on older
+  RTL gave Clos exactly 31. The share over 20,000 cycles is stated in the
+  interface notes and checked by `converge_share`, where every input got
+  between 0.93 and 1.06 of its share. `hotspot` keeps its floor.
 - Design review R4-4 leaves a limit. A packet kept in the tx queue across a
   link-down still stops its port while the downstream keeps a residue above
   247 slots. The timers of the port's other VCs do not run meanwhile, so only
@@ -209,11 +218,17 @@ gives its reason, and the sign-off notes give the runs behind it.
 - The lowest safe `WDOG_TIMEOUT` against this router as a neighbor (150
   cycles) rests on an upstream that sends each flit of a VC within 8 cycles
   of the one before, and is not a proven bound (sign-off notes, Test runs).
-- In seeds 1 to 6 of `port_reset_tail` every clear of port reset fell
-  inside a discard, so no round kept a packet for the next session.
-- `link_loss` never loses a header on its way into the router before a cut,
-  because the model cannot predict the framing count of the rest of such a
-  packet.
+- The interface notes do not say whether a VC that discards to the last
+  flit of a bad packet stays in that state across the end of a session, nor
+  which cause counts poison on a flit that arrives without its header. The
+  model clears the state at the end of a session and does not predict the
+  second case, and no test sends either.
+- `bad_neighbor` does not report how many good packets were cut at the tx
+  pins by its injected link-downs, which the interface notes require to be
+  dropped. At least 66 (dragonfly) and 39 (Clos) were, by the flits shown at
+  the pins as a link fell. In the dragonfly run 18 first or single flits were
+  shown at link-downs but 17 kept packets started again, a difference the
+  run does not explain. The test passed, so no such packet was lost.
 - In the dragonfly build a packet whose input VC's class bit differs from
   its header's `mclass` leaves on a VC of its `mclass`, and the mismatch is
   neither discarded nor counted, so a bad neighbor can move packets between
@@ -250,9 +265,9 @@ gives its reason, and the sign-off notes give the runs behind it.
   once and the credit loop alone moves the rate by about 1%. No drain is
   seen. The reference is kept until a change to the same sinks with the
   watchdog off is decided.
-- `make pnr` has laid out only the congestion, port CSR and global CSR
-  blocks on the present RTL. The route block and the switch allocator were
-  laid out before every block gained its own reset stage, and need a new run.
+- `make pnr` has laid out only the congestion, port CSR, global CSR and
+  switch allocator blocks on the present RTL. The route block was laid out
+  before every block gained its own reset stage, and needs a new run.
   The ingress, output, input buffer and row buffer blocks, and the Clos
   ingress, route and output blocks, have never been laid out (sign-off
   notes, Layout).

@@ -2311,6 +2311,7 @@ module tb_router #(
       bit skip_input;
       int worst;
       bit [63:0] start_state;
+      string first_drain;
 
       // At 40% load the reference is the window before the fault, with the same traffic. At
       // full load the outputs are saturated and two windows of the same traffic differ by up
@@ -2463,10 +2464,11 @@ module tb_router #(
         end
       end
       if (limit_cycle == 0) dv_error($sformatf("testbench: no packet was sent to port %0d", stuck));
+      first_drain = drain_irq_cycle == 0 ? "none" : $sformatf("%0d", drain_irq_cycle - last_credit);
       metrics.push_back($sformatf(
-                        "METRIC %s %s port=%0d timeout=%0d load=%0d%% stuck_vcs=%0d first_drain_after_last_credit=%0d (seen at irq_o) timer_start_after_last_credit=%0d first_discarded_header_after_last_credit=%0d target<=%0d %s",
+                        "METRIC %s %s port=%0d timeout=%0d load=%0d%% stuck_vcs=%0d first_drain_after_last_credit=%0s (seen at irq_o) timer_start_after_last_credit=%0d first_discarded_header_after_last_credit=%0d target<=%0d %s",
                         cfg.name(), test_name, stuck, timeout, load, $countones(stuck_vcs),
-                        drain_irq_cycle - last_credit, timer_start - last_credit,
+                        first_drain, timer_start - last_credit,
                         longint'(first_header) - longint'(last_credit), limit_cycle - last_credit,
                         choose(drain_irq_cycle != 0 && drain_irq_cycle <= limit_cycle, "met",
                                "MISSED")));

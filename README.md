@@ -223,12 +223,29 @@ reason, and the sign-off notes give the runs behind it.
   which cause counts poison on a flit that arrives without its header. The
   model clears the state at the end of a session and does not predict the
   second case, and no test sends either.
-- `bad_neighbor` does not report how many good packets were cut at the tx
-  pins by its injected link-downs, which the interface notes require to be
-  dropped. At least 66 (dragonfly) and 39 (Clos) were, by the flits shown at
-  the pins as a link fell. In the dragonfly run 18 first or single flits were
-  shown at link-downs but 17 kept packets started again, a difference the
-  run does not explain. The test passed, so no such packet was lost.
+- `bad_neighbor` meets "no good packet lost" only if the packets cut by its
+  own link-downs are left out. A link-down is placed at a port with a packet
+  half sent, and as the interface notes specify, it cuts every packet open at
+  that input and every packet open at that port's tx pins. The test follows
+  each good packet to its end and fails on any other loss, and it checks
+  every cause counter exactly, tx link down included. These runs of
+  `make test` (`bad_neighbor`, seed 1) lost no good packet in another way:
+
+  | Build | Good packets | Delivered | Cut at the tx pins | Cut at the input | Link-downs |
+  | --- | --- | --- | --- | --- | --- |
+  | df2x2 | 8,997 | 8,517 | 254 | 226 | 201 |
+  | clos2x2 | 8,980 | 8,414 | 319 | 247 | 182 |
+  | df4x4 | 14,386 | 13,767 | 278 | 341 | 288 |
+  | clos4x4 | 14,427 | 13,337 | 585 | 505 | 305 |
+
+  The radix-64 runs of `make accept` have not been repeated since the test
+  gained these counts, so their figure above still rests on the flits shown
+  at the pins as a link fell. A packet kept at one link-down can be shown
+  again at the next before it starts, so the first and single flits shown
+  can outnumber the kept packets started again. That is the one-packet
+  difference of df4x4 seed 1 (52 against 51), traced to one packet kept at
+  two link-downs of port 5. The 18 against 17 of the radix-64 dragonfly run
+  was not traced again.
 - In the dragonfly build a packet whose input VC's class bit differs from
   its header's `mclass` leaves on a VC of its `mclass`, and the mismatch is
   neither discarded nor counted, so a bad neighbor can move packets between

@@ -458,7 +458,9 @@ on seed 1.
    * - ``stuck_output``, ``stuck_link_down``, ``stuck_resume``,
        ``stuck_output_full``, ``stuck_link_down_full``
      - ``stuck_resume`` at radix 4 only, ``stuck_link_down`` also on seed 24
-       at radix 4
+       at radix 4, ``stuck_output_full`` also on seeds 3 and 8 of the Clos
+       build at radix 4 (listed ``xfail``, because the other outputs gain
+       more than 5%)
      - One output's neighbor stops returning credits (``stuck_output``), its
        link goes down and stays down (``stuck_link_down``), or it stops and
        resumes 1 to 24 cycles after the first drain (``stuck_resume``). With

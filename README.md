@@ -144,9 +144,10 @@ output load.
 
 ## Known issues
 
-Three tests in `dv/tests.list` are marked `xfail`: the switch and output
-test `disc_turn` in both builds and `wdog_neighbor` seed 20 of the dragonfly
-build (both below). None in `dv/accept.list` is. Each issue below gives its
+Five lines of `dv/tests.list` are marked `xfail`: the switch and output
+test `disc_turn` in both builds, `wdog_neighbor` seed 20 of the dragonfly
+build, and `stuck_output_full` seeds 3 and 8 of the Clos build at radix 4
+(all below). None in `dv/accept.list` is. Each issue below gives its
 reason, and the sign-off notes give the runs behind it.
 
 - The output's link arbiter can starve a VC. After each link read of a
@@ -282,6 +283,26 @@ reason, and the sign-off notes give the runs behind it.
   once and the credit loop alone moves the rate by about 1%. No drain is
   seen. The reference is kept until a change to the same sinks with the
   watchdog off is decided.
+- `stuck_output_full` misses the 5% figure of the stuck-output use case on
+  seeds 3 and 8 of the Clos build at radix 4 (listed as `xfail`), because
+  the other outputs gain. The requirements ask that traffic to every other
+  output stay within 5% of its fault-free rate, and the test holds a rise to
+  that figure as well as a fall. With port 3 stuck, every other output
+  carried more flits than in the fault-free run and none carried fewer. The
+  largest rise was on output 1, 9,980 against 9,437 flits (5.7%) on seed 3
+  and 9,833 against 9,059 (8.5%) on seed 8. With the fault left out, seed 3
+  gave the reference counts exactly, so the rise comes from the fault. The
+  likely cause is that the stuck output's packets, once its VCs drain, leave
+  their inputs sooner than the link took them, so each input reaches its
+  packets for the other outputs sooner, and those outputs, which all four
+  inputs keep busy, carry more. We have not confirmed this. In
+  `stuck_link_down_full` the stuck input sends nothing in either run, and
+  the Clos build changed the other outputs by 0.5% at most. Over seeds 1 to
+  10 of both builds at radix 4 (`make test SEEDS=1-10`, `stuck_output_full`
+  and `stuck_link_down_full`), only these two seeds fail. The next largest
+  change was 4.5% (Clos, seed 7), and the dragonfly build stayed within
+  1.5%. Whether the figure should bound a rise is for the requirements to
+  settle.
 - `make pnr` has laid out only the congestion, port CSR, global CSR and
   switch allocator blocks on the present RTL. The route block was laid out
   before every block gained its own reset stage, and needs a new run.

@@ -303,6 +303,14 @@ reason, and the sign-off notes give the runs behind it.
   change was 4.5% (Clos, seed 7), and the dragonfly build stayed within
   1.5%. Whether the figure should bound a rise is for the requirements to
   settle.
+- With the link down, the per-VC timer starts that `stuck_link_down_full`
+  reports can come later than the router's own. In df4x4 seed 1 the test
+  put VC 6's start 130 cycles after the last credit, yet VC 6 was in drain
+  at 261, as a timer running from that credit would be. A packet that took
+  its credits but showed no flit before the link fell would run the timer
+  unseen at the pins, but we have not traced this case. These figures are
+  only reported, so a VC that drained too early or too late would not fail
+  the test, which checks only the first drain at `irq_o`.
 - `make pnr` has laid out only the congestion, port CSR, global CSR and
   switch allocator blocks on the present RTL. The route block was laid out
   before every block gained its own reset stage, and needs a new run.

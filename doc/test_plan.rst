@@ -161,10 +161,14 @@ on seed 1.
        unknown destination, excess credit, link-down mid-packet), each at
        1 in 50 at radix 4 and 16 and 1 in 500 at radix 64. Excess credits
        are returned on output VC 7, which no packet uses. A link-down lasts 5
-       to 100 cycles at a port with a packet half sent. No good packet may be
-       lost other than one cut at the pins, all counters are checked, and
-       each class must be injected as often as it was drawn, within 3.
-       ``bad_neighbor_links_up`` leaves out the link-down class.
+       to 100 cycles at a port with a packet half sent. Every good packet
+       (sent without a fault) must be delivered, cut at the tx pins of a port
+       whose link the test took down (at most one per output VC and
+       link-down), or cut at its own input by a link-down while half sent.
+       Any other loss fails, and the test reports the count of each. All
+       counters are checked, and each class must be injected as often as it
+       was drawn, within 3. ``bad_neighbor_links_up`` leaves out the
+       link-down class.
    * - ``csr``
      -
      - Reset values of the global and port registers, a one-byte write of
@@ -465,8 +469,12 @@ on seed 1.
        to 200 slots. For three watchdog timeouts only another VC carries
        packets, then VC 0 as well. Nothing may drain and all packets must be
        delivered.
-   * - ``stuck_output``, ``stuck_link_down``, ``stuck_resume``
-     - ``stuck_resume`` at radix 4 only
+   * - ``stuck_output``, ``stuck_link_down``, ``stuck_resume``,
+       ``stuck_output_full``, ``stuck_link_down_full``
+     - ``stuck_resume`` at radix 4 only, ``stuck_link_down`` also on seed 24
+       at radix 4, ``stuck_output_full`` also on seeds 3 and 8 of the Clos
+       build at radix 4 (listed ``xfail``, because the other outputs gain
+       more than 5%)
      - One output's neighbor stops returning credits (``stuck_output``), its
        link goes down and stays down (``stuck_link_down``), or it stops and
        resumes 1 to 24 cycles after the first drain (``stuck_resume``). With
@@ -478,7 +486,26 @@ on seed 1.
        arrives after that limit must be discarded within 64 cycles of its
        header. In the first two forms
        each other output must carry within 5% of its flits in a fault-free
-       window of 10,000 cycles with the same traffic.
+       window of 10,000 cycles with the same traffic. The load is 40% and
+       the stuck output's packets all take VC 0.
+
+       ``stuck_output_full`` and ``stuck_link_down_full`` repeat the first
+       two forms at full offered load. Each input keeps 12 packets queued
+       from a stream of its own, and the stuck output's packets take every
+       VC the build gives them (eight in the Clos build, and six in the
+       dragonfly build, where the stuck port is local and every other port
+       in turn global). At full load two windows of the same traffic differ
+       by up to about 5% at radix 4, so the run is first made from reset
+       without the fault, from the same random state, and each output's
+       flits in its second window are the reference. The limit is taken per
+       output VC, and the first drain must come by the earliest limit of a
+       VC with a packet to discard. With the link up, a VC's timer starts
+       only at its last return or its next flit, because a packet can wait
+       in its input far longer than its latency. ``STATUS`` is then read
+       back to back, and each VC whose timer can start must show drain by
+       its own limit, while no other VC may drain. With the link down these
+       per-VC figures are only reported, because a VC can wait behind a
+       packet kept by another VC.
    * - ``stuck_flap``
      - radix 4 only
      - A stuck output drains while its link goes down and comes back 3 to 5
@@ -602,7 +629,9 @@ timer does.
      - What it checks
    * - ``credit_round_trip``
      - Zero-load packets of 1, 5 and 9 flits from every input, each credit
-       returned by max(h + 11, t + 6) + i. Then full load on every VC the
+       returned in exactly cycle max(h + 11, t + 6) + i, so that a credit a
+       cycle early or late fails, as does one before its packet's tail.
+       Then full load on every VC the
        input accepts (six at a local port of the dragonfly build, eight in the
        Clos build), each input to an output of its own, where 1-flit packets
        must be returned within the round trip plus the 7-cycle return wait.

@@ -146,9 +146,10 @@ output load.
 
 ## Known issues
 
-Three tests in `dv/tests.list` are marked `xfail`: the input buffer test
-`disc_flood` in both builds and `wdog_neighbor` seed 20 of the dragonfly
-build (both below). None in `dv/accept.list` is. Each issue below gives its
+Five lines of `dv/tests.list` are marked `xfail`: the input buffer test
+`disc_flood` in both builds, `wdog_neighbor` seed 20 of the dragonfly
+build, and `stuck_output_full` seeds 3 and 8 of the Clos build at radix 4
+(all below). None in `dv/accept.list` is. Each issue below gives its
 reason, and the sign-off notes give the runs behind it.
 
 - An upstream that sends a first flit cutting an open packet in every cycle
@@ -220,12 +221,29 @@ reason, and the sign-off notes give the runs behind it.
 - The lowest safe `WDOG_TIMEOUT` against this router as a neighbor (150
   cycles) rests on an upstream that sends each flit of a VC within 8 cycles
   of the one before, and is not a proven bound (sign-off notes, Test runs).
-- `bad_neighbor` does not report how many good packets were cut at the tx
-  pins by its injected link-downs, which the interface notes require to be
-  dropped. At least 66 (dragonfly) and 39 (Clos) were, by the flits shown at
-  the pins as a link fell. In the dragonfly run 18 first or single flits were
-  shown at link-downs but 17 kept packets started again, a difference the
-  run does not explain. The test passed, so no such packet was lost.
+- `bad_neighbor` meets "no good packet lost" only if the packets cut by its
+  own link-downs are left out. A link-down is placed at a port with a packet
+  half sent, and as the interface notes specify, it cuts every packet open at
+  that input and every packet open at that port's tx pins. The test follows
+  each good packet to its end and fails on any other loss, and it checks
+  every cause counter exactly, tx link down included. These runs of
+  `make test` (`bad_neighbor`, seed 1) lost no good packet in another way:
+
+  | Build | Good packets | Delivered | Cut at the tx pins | Cut at the input | Link-downs |
+  | --- | --- | --- | --- | --- | --- |
+  | df2x2 | 8,997 | 8,517 | 254 | 226 | 201 |
+  | clos2x2 | 8,980 | 8,414 | 319 | 247 | 182 |
+  | df4x4 | 14,386 | 13,767 | 278 | 341 | 288 |
+  | clos4x4 | 14,427 | 13,337 | 585 | 505 | 305 |
+
+  The radix-64 runs of `make accept` have not been repeated since the test
+  gained these counts, so their figure above still rests on the flits shown
+  at the pins as a link fell. A packet kept at one link-down can be shown
+  again at the next before it starts, so the first and single flits shown
+  can outnumber the kept packets started again. That is the one-packet
+  difference of df4x4 seed 1 (52 against 51), traced to one packet kept at
+  two link-downs of port 5. The 18 against 17 of the radix-64 dragonfly run
+  was not traced again.
 - In the dragonfly build a packet whose input VC's class bit differs from
   its header's `mclass` leaves on a VC of its `mclass`, and the mismatch is
   neither discarded nor counted, so a bad neighbor can move packets between
@@ -261,6 +279,34 @@ reason, and the sign-off notes give the runs behind it.
   once and the credit loop alone moves the rate by about 1%. No drain is
   seen. The reference is kept until a change to the same sinks with the
   watchdog off is decided.
+- `stuck_output_full` misses the 5% figure of the stuck-output use case on
+  seeds 3 and 8 of the Clos build at radix 4 (listed as `xfail`), because
+  the other outputs gain. The requirements ask that traffic to every other
+  output stay within 5% of its fault-free rate, and the test holds a rise to
+  that figure as well as a fall. With port 3 stuck, every other output
+  carried more flits than in the fault-free run and none carried fewer. The
+  largest rise was on output 1, 9,980 against 9,437 flits (5.7%) on seed 3
+  and 9,833 against 9,059 (8.5%) on seed 8. With the fault left out, seed 3
+  gave the reference counts exactly, so the rise comes from the fault. The
+  likely cause is that the stuck output's packets, once its VCs drain, leave
+  their inputs sooner than the link took them, so each input reaches its
+  packets for the other outputs sooner, and those outputs, which all four
+  inputs keep busy, carry more. We have not confirmed this. In
+  `stuck_link_down_full` the stuck input sends nothing in either run, and
+  the Clos build changed the other outputs by 0.5% at most. Over seeds 1 to
+  10 of both builds at radix 4 (`make test SEEDS=1-10`, `stuck_output_full`
+  and `stuck_link_down_full`), only these two seeds fail. The next largest
+  change was 4.5% (Clos, seed 7), and the dragonfly build stayed within
+  1.5%. Whether the figure should bound a rise is for the requirements to
+  settle.
+- With the link down, the per-VC timer starts that `stuck_link_down_full`
+  reports can come later than the router's own. In df4x4 seed 1 the test
+  put VC 6's start 130 cycles after the last credit, yet VC 6 was in drain
+  at 261, as a timer running from that credit would be. A packet that took
+  its credits but showed no flit before the link fell would run the timer
+  unseen at the pins, but we have not traced this case. These figures are
+  only reported, so a VC that drained too early or too late would not fail
+  the test, which checks only the first drain at `irq_o`.
 - `make pnr` has laid out only the congestion, port CSR, global CSR and
   switch allocator blocks on the present RTL. The route block was laid out
   before every block gained its own reset stage, and needs a new run.

@@ -712,11 +712,11 @@ global CSR blocks again on commit e093db4 with ``make pnr`` at 2 threads, and
 the global CSR block of the Clos build beside it. Their RTL and the SDC are
 those of the present tree. The runs took 16 minutes (port CSR), 4 minutes
 (congestion) and 14 minutes (global CSR, each build), beside test runs on 8
-cores. The switch allocator followed on commit 82de84b (see below). Every
-reset pin is timed, and the reset recovery and removal slacks are in the
-README. The route block's figure below comes from before the reset stages.
-The ingress, output, input buffer and row buffer blocks have no layout figure
-yet, nor have the Clos ingress, route and output blocks.
+cores. The switch allocator followed on commit 82de84b and the route block
+on commit 90a8afc (see below). Every reset pin is timed, and the reset
+recovery and removal slacks are in the README. The ingress, output, input
+buffer and row buffer blocks have no layout figure yet, nor have the Clos
+ingress, route and output blocks.
 
 The partition comes from one synthesis of the radix-16 tile with its units
 kept, run by hand with the flow's synthesis step outside a make target:
@@ -752,13 +752,14 @@ Route
 
 The route block failed at CTS in an earlier run, on a path from the bank
 select input to the busy flag output, which is now registered. Its layout
-figure comes from a ``make pnr`` run of commit ca1edcb that reached global
-routing. Its detailed routing was then resumed from the saved global route
-with the flow's own make at 3 threads, and its figures were read by
-``syn/pnr_report.py`` as ``make pnr`` reads them. The detailed routing took
-about 2 hours 50 minutes and 11.5 GB, on a machine where other work was kept
-small, and ended with no violation. The block has since gained its reset
-stage and the SDC its reset timing, so this figure is of an older tree.
+figure comes from ``make pnr`` on commit 90a8afc at 2 threads, whose route RTL,
+SDC and ``syn/pnr.mk`` entries are those of the present tree. Detailed routing
+was killed once when test compiles beside it ran the machine out of memory,
+and was resumed from the saved global route with the flow's own make at the
+same settings. Its figures were then read by ``syn/pnr_report.py`` as
+``make pnr`` reads them. The resumed detailed routing took 63 minutes and at
+most 11.1 GB and ended with no violation. The stages before it took 33
+minutes.
 
 Switch allocator and row buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -136,7 +136,7 @@ what they left out is in the sign-off notes.
 | Layout, radix-16 port CSR block, dragonfly, 9,560 cells | as above | setup +851 / +1,086 ps, hold +38 / +33 ps, recovery +1,284 / +1,275 ps, removal +40 / +57 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
 | Layout, radix-16 global CSR block, dragonfly, 7,710 cells | as above | setup +508 / +950 ps, hold +28 / +28 ps, recovery +1,284 / +1,272 ps, removal +41 / +45 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
 | Layout, radix-16 global CSR block, Clos, 7,684 cells | as above | setup +550 / +947 ps, hold +30 / +29 ps, recovery +1,279 / +1,271 ps, removal +46 / +44 ps, 0 DRC, 0 unrouted | `make pnr` | e093db4 |
-| Layout, radix-16 route block, dragonfly, 33,524 cells and 8 RAM macros | routed, no DRC, no negative setup or hold slack at either corner | setup +56 / +674 ps, hold +52 / +20 ps, 0 DRC, 0 unrouted | `make pnr` (detailed routing resumed by hand, see the sign-off notes, Layout) | ca1edcb (before the reset stages) |
+| Layout, radix-16 route block, dragonfly, 33,739 cells and 8 RAM macros | routed, no DRC, no negative setup, hold, recovery or removal slack at either corner, no untimed reset pin | setup +43 / +658 ps, hold +56 / +23 ps (slow / fast), recovery +1,122 / +1,215 ps, removal +110 / +43 ps, 0 DRC, 0 unrouted | `make pnr` (detailed routing resumed by hand, see the sign-off notes, Layout) | 90a8afc |
 | Layout, radix-16 switch allocator, dragonfly, 11,849 cells | routed, no DRC, no negative setup, hold, recovery or removal slack at either corner, no untimed reset pin | setup +34 / +867 ps, hold +30 / +38 ps (slow / fast), recovery +1,276 / +1,272 ps, removal +51 / +42 ps, 0 DRC, 0 unrouted | `make pnr` | 82de84b |
 | Gate level, radix 4, from X after reset | every control output known | `ready_o`, tx valid, rx credit valid, `pready_o`, `pslverr_o` and `irq_o` known on all 200 cycles after reset in the dragonfly and Clos builds (561,622 and 561,551 cells, with 128 RAM macros each) | `make gls_reset` | 7b62a35 |
 | Gate level, radix 4, one router test with traffic | the test passes | `df2x2` `random` seed 1 passed on the dragonfly netlist, with 1,600 packets (7,817 flits) delivered in 6,529 cycles and 0 errors, and `clos2x2` `random` seed 1 on the Clos netlist, with 1,600 packets (7,980 flits) in 7,732 cycles and 0 errors. Both match the RTL run of the same test | `make gls_test` | 7b62a35 |
@@ -307,18 +307,17 @@ reason, and the sign-off notes give the runs behind it.
   unseen at the pins, but we have not traced this case. These figures are
   only reported, so a VC that drained too early or too late would not fail
   the test, which checks only the first drain at `irq_o`.
-- `make pnr` has laid out only the congestion, port CSR, global CSR and
-  switch allocator blocks on the present RTL. The route block was laid out
-  before every block gained its own reset stage, and needs a new run.
-  The ingress, output, input buffer and row buffer blocks, and the Clos
-  ingress, route and output blocks, have never been laid out (sign-off
-  notes, Layout).
+- `make pnr` has laid out only the congestion, port CSR, global CSR, route
+  and switch allocator blocks on the present RTL. The ingress, output,
+  input buffer and row buffer blocks, and the Clos ingress, route and output
+  blocks, have never been laid out (sign-off notes, Layout).
 - The ingress block's last layout met setup by 10 ps after global routing
   and was stopped in detailed routing. Its destination and role checks have
   since moved to the rx register for margin, so it has no layout of the
   present RTL.
 - The route block's layout figure comes from a `make pnr` run whose detailed
-  routing was resumed by hand from the saved global route.
+  routing was resumed by hand from the saved global route, after the first
+  attempt ran the machine out of memory.
 - The layout partition comes from a synthesis of the radix-16 tile run by
   hand outside a make target.
 - The `make synth` figures have no wire delays, and neither they nor the

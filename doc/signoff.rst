@@ -12,28 +12,35 @@ Test runs
 ---------
 
 We ran ``.ci/run`` (``make ci`` with ``JOBS=8``) on a clean clone of commit
-acc133d with an empty ``HOME``. Its figures, and those of its coverage, formal
-and mutant steps, are in the results table of the README. The 8 cores also ran
-the test runs of other work throughout, so its wall time of 33 minutes is not
-that of an idle machine, and its CPU time was not measured. The check before
-it, of commit 911ec82 on a nearly idle machine, took 15 minutes and 88 CPU
-minutes.
+64ac522 with an empty ``HOME``. Its figures, and those of its coverage, formal
+and mutant steps, are in the results table of the README. It took 27 minutes
+44 seconds and 119 CPU minutes. The 8 cores also ran a radix-64 acceptance run
+and the seed sweep throughout, and a layout was stopped while it ran, so the
+wall time is not that of an idle machine. The check before it, of commit
+911ec82 on a nearly idle machine, took 15 minutes and 88 CPU minutes.
 
-Before merging, the changes of this round ran these subsets: the radix-4
-router, input buffer, route and switch and output tests after the merge of
-the reset stages, the port reset rule and the RAM read model (344 tests, no
-failure after the RAM wrapper's checks were held off in reset), and
-``port_reset_stress`` at radix 4 and 16 in both builds. Before its merge each
-change ran on its own:
+Before merging, each change of this round ran on its own:
 
-* the port reset rule: the 152 radix-4 router tests, the 80 input buffer
-  tests, the rx credit proofs and mutants M01 to M05,
-* the tx credit assertions: the 66 switch and output tests, the tx credit
-  and output proofs and mutants M21 to M25,
-* the RAM read model: the 152 radix-4 router tests, 188 unit tests, six
-  radix-16 runs, the nine proofs that read RAM data and 15 mutants,
-* the reset stages: lint, elab, the 152 radix-4 router tests, 188 unit tests,
-  every proof and ``make synth`` of the dragonfly build.
+* the link arbiter's held pick: lint, the 72 switch and output tests, 66
+  radix-4 router tests of drain, stuck output, port reset, link-down, bad
+  neighbor, credits and random traffic, and the ``link_arb`` proofs, which
+  also failed as expected with each bound one cycle shorter,
+* the session-end discard and headerless poison rules: the 39 radix-4
+  ingress fault tests,
+* the shared unit testbench code: the 126 input buffer, route and register
+  tests and the 72 switch and output tests, before and after, with the same
+  results, coverage and logs,
+* the scheduler and claim wait checks: the 84 input buffer tests, the 72
+  switch and output tests and 34 radix-4 router tests, and a broken copy of
+  each arbiter on which the new check fired,
+* the rx free-slot and tx pool proofs: every task of ``make formal``,
+* the stuck-output, credit timing and ``bad_neighbor`` test changes: their
+  30 lines at radix 4 and 16 and seeds 1 to 10 of the full-load stuck-output
+  tests at radix 4.
+
+After the merges the input buffer, route, register and switch and output
+tests, 20 radix-4 router tests of the new and changed tests, and every task of
+``make formal`` ran again on the merged tree before the ``make ci`` check.
 
 Each new test was shown to fail on the RTL before its fix, where it has one,
 and on a scratch copy with its expectation broken.
@@ -41,9 +48,9 @@ and on a scratch copy with its expectation broken.
 The radix-16 testbenches link one tile library per build variant instead of
 a flat router with the tile's code emitted once per tile.
 
-``make ci`` has not been timed on a 2-core machine. Its CPU time puts one at
-an estimated 85 minutes (half the CPU time plus the serial lint and the
-longest formal task), which has not been measured. The switch and output
+``make ci`` has not been timed on a 2-core machine. Its CPU time of 119
+minutes in the check above needs an hour at two jobs, and the lint and elab
+steps run one tool at a time on top of that. The switch and output
 testbench's compile takes 5 to 6 GB per build, so two of them beside a layout
 in detailed routing can run a 24 GB machine out of memory.
 
@@ -602,15 +609,13 @@ values. We did not try the new sums on those tasks.
 Run time
 ~~~~~~~~
 
-On the tree of commit 1f06d0f, ``make formal JOBS=3`` proved all 36
-properties and reached all 5 cover checks in 313 seconds and 771 CPU seconds,
-at a load of about 8 to 16 from other work. Only comments and the layout of
-the tx harness files changed after that run, and the tx sums, VC and
-``pool_r2_s3`` tasks were run again on the commit. The CPU time is within the
-share of 900 seconds. The run at eight tasks at a time was not made, so its
-wall time is not known. It cannot be below the longest task
-(``rx_credit:free_slot_sums``, 118 seconds and 102 CPU seconds here). The
-new rx tasks took 160 CPU seconds and the new tx tasks 145.
+In the ``make ci`` check of commit 64ac522, ``make formal`` ran eight tasks at
+a time in 213 seconds and 932 CPU seconds, beside an acceptance run and test
+runs, which is over its share of about 3 minutes and 900 CPU seconds. The
+longest tasks were ``row_buf:in_order`` (191 seconds, 122 CPU seconds),
+``rx_credit:free_slot_sums`` (158, 114) and ``rx_credit:pool`` (155, 91). The
+rx free-slot tasks took 182 CPU seconds, the new tx sums and pool tasks 152,
+and the link arbiter tasks 85.
 
 In the ``make ci`` check of commit 09b1c6a, ``make formal`` ran eight tasks at
 a time in 170 seconds and 748 CPU seconds, within its share of about 3 minutes

@@ -102,7 +102,7 @@ what they left out is in the sign-off notes.
 
 | Figure | Target | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| `make ci` on a clean clone, `JOBS=8`, 8 cores | aims at half an hour | 33 minutes 12 seconds beside other test runs on the same cores (CPU time not measured), 417 tests with no unexpected failure and 3 expected ones | `make ci` (through `.ci/run`, empty `HOME`) | acc133d |
+| `make ci` on a clean clone, `JOBS=8`, 8 cores | aims at half an hour | 27 minutes 44 seconds and 119 CPU minutes beside a radix-64 acceptance run and test runs on the same cores, 437 tests with no unexpected failure and 5 expected ones | `make ci` (through `.ci/run`, empty `HOME`) | 64ac522 |
 | Zero-load latency, header in to header out, 1 / 5 / 9 flits, radix 4 and 16, both builds | at most 24 cycles | 17 / 17 / 20 cycles | `make test` (`latency`) | not recorded |
 | The same at radix 64, both builds | at most 24 cycles | 17 / 17 / 20 cycles | `make accept` (`latency`) | 57f2592 |
 | Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 95.0% dragonfly, 98.2% Clos | `make accept` (`throughput`) | 57f2592 |
@@ -126,9 +126,9 @@ what they left out is in the sign-off notes.
 | Port ready again after a link-down under full load | none set (testbench bound 8 cycles) | 3 cycles after `link_up_i` falls, no good packet lost | `make test` (`link_flap`) | not recorded |
 | Line rate of one VC, back-to-back 1-, 5- and 9-flit packets | one flit every cycle | one flit every cycle | `make test` (`swout` `line_rate_*`) | not recorded |
 | Error log balance under a burst of bad packets | records + `LOG_LOST` = bad packets | exact for 64, 160 and 640 bad packets | `make test` (`log_lost`) | not recorded |
-| Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each, by a failed check or a failed assertion (a time-out or build failure never counts) | `make mutants` | acc133d |
-| Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,902 of 2,909) and 98.1% of branches (203 of 207) for the design, every unit at 98.9% of lines and 94.1% of branches or more, 95 of 95 cover points hit, over the 414 tests that passed | `make coverage` | acc133d |
-| Formal proofs, radix 4 | every task proved | 36 properties proved by k-induction and 5 cover checks reached (tasks in the sign-off notes, Formal), in 313 seconds and 771 CPU seconds with three tasks at a time beside other work (not run at eight). The manual task `inbuf:chains_16` is left out | `make formal JOBS=3` | 1f06d0f |
+| Deliberate test bugs caught | every mutant not waived | all 30 rows in play (M01 to M31 without the waived M16) killed by their one named test each, by a failed check or a failed assertion (a time-out or build failure never counts) | `make mutants` | 64ac522 |
+| Line and branch coverage over the tests of `make test` | 90% of lines and of branches, design and each unit, every cover point | 99.8% of lines (2,936 of 2,943) and 98.1% of branches (207 of 211) for the design, every unit at 98.9% of lines and 94.4% of branches or more, 97 of 97 cover points hit, over the 432 tests that passed | `make coverage` | 64ac522 |
+| Formal proofs, radix 4 | every task proved | 38 tasks proved and 5 cover checks reached (tasks in the sign-off notes, Formal), in 213 seconds and 932 CPU seconds with eight tasks at a time beside other work. The manual task `inbuf:chains_16` is left out | `make formal` | 64ac522 |
 | Worst setup slack at 400 MHz, slow corner, after synthesis, no wire delays or clock uncertainty | 0 ps or more | dragonfly: tile +419 ps, router +769 ps. Clos: tile +412 ps, router +816 ps (hold +47 and +67 ps in both) | `make synth` | 7b62a35 |
 | Reset recovery and removal at 400 MHz, slow corner, after synthesis, between every two reset stages | no negative slack, no untimed set or reset pin | both builds: tile +989 / +72 ps, router +582 / +65 ps, synchronizer to the 64 tile reset pins +2,131 / +353 ps, no pin untimed (the synchronizer's two take the asynchronous `rst_ni`) | `make synth` | 7b62a35 |
 | Tile size at radix 64 | none set | dragonfly 322,700 cells and 78 RAM macros (switch 129,700, input buffer 74,900, output 45,400, route 35,000, ingress 28,900, port CSR 7,200), Clos 318,200 | `make synth` | 7b62a35 |
@@ -256,9 +256,9 @@ reason, and the sign-off notes give the runs behind it.
   at 8 slots in `make formal`, because the 16-slot task does not fit its
   share. The 16-slot task is kept as the manual task `inbuf:chains_16`
   (proved in 173 CPU seconds on commit a2e95ae, beside 771 for the rest).
-- `make formal` has not been timed at eight tasks at a time since the rx
-  free-slot and tx pool tasks were added, so its wall time against the
-  3-minute share is not known (sign-off notes, Formal).
+- `make formal` took 213 seconds and 932 CPU seconds in the `make ci` check
+  of commit 64ac522, over its share of about 3 minutes and 900 CPU seconds
+  (sign-off notes, Formal). The machine also ran other work then.
 - The tx credit tasks assume that a start is for 1 to 9 flits, which only
   simulation checks, because a proof needs invariants on the lengths held by
   the column buffer, the output VC allocator and the tx queue.

@@ -49,38 +49,110 @@ in detailed routing can run a 24 GB machine out of memory.
 
 Seed sweeps:
 
-* The radix-16 sweep (50 seeds of each random router test in both builds)
-  ran on the tree just before the output watchdog change, and has not run
-  with it. The radix-4 sweep and the switch and output unit sweeps ran with
-  it.
-* The sweep of commit a9651db at radix 4 ran seeds 1 to 50 of ``random``,
-  ``reset``, ``faults``, ``link_down``, ``commit``, ``hotspot`` and
-  ``port_reset`` in both builds (4,600 router runs in all), and seeds 1 to 43
-  or 44 of every other router test listed then, except the three race tests,
-  which need the coverage build and ran at seed 1 only. The unit sweep (2,996
-  runs) ran seeds 1 to 50 of every route test, of the input buffer's random
-  tests and ``packet_sched``, and of the switch and output unit's random
-  tests. The other input buffer tests reached seed 16 and the other switch
-  and output tests ran at seed 1 only. The sweep used builds without
-  coverage. It found no design fault. ``packet_sched`` failed at 12 of 50
-  seeds because its contested phase was too short to keep both queues
-  released for its own floor of 100 cycles (96 to 112), and now sends 14
-  pairs instead of 10 (seeds 1 to 50 pass in both builds, 138 to 154 cycles).
-* In that sweep ``wdog_neighbor`` failed at seed 20 of the dragonfly build.
-  The rate behind the neighbor sinks was 0.6975 of port rate against 0.7068
-  with credits returned at once, a drop of 1.3% against the test's 1%, with
-  no drain and a longest wait of 69 cycles. The same rate came with the
-  timeout raised by 1,000 and by 4,000 cycles, so the watchdog plays no part.
-  Under full load the credit loop alone moves the rate by about 1% either
-  way against the ideal sink (46 seeds, 20 higher and 24 lower). The test's
-  reference is kept until the change of reference is decided. Against the
-  same sinks with ``WDOG_TIMEOUT`` at 0, seeds 1 to 50 pass in both builds
-  with at most 0.6%.
-* A sweep of ``wdog_neighbor`` (``make test SEEDS=...``) saw a worst wait of
-  106 cycles (radix 4, Clos, seed 4), above the 99 of the listed seed, and no
-  drain with the timeout at 146. At 21 cycles (the zero-load round trip plus
-  the return wait) VCs drained under full load in both builds and good
-  packets were discarded, as the watchdog specifies.
+We swept commit c74dfd3 with the test runner's seed range
+(``scripts/run_tests.py --seeds A-B --only REGEX``), three runs at a time
+beside a layout and the test runs of other work. The builds had no coverage,
+except for the three race tests (``counter_race``, ``irq_race`` and
+``log_lost_race``), which see their same-cycle case only through the cover
+bind modules and fail in any other build. A seed range replaces the listed
+seeds, so the ``xfail`` mark of ``wdog_neighbor`` seed 20 does not apply in a
+sweep.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests, in both builds where a test has both
+     - Seeds
+     - Runs
+     - Failed
+   * - Radix 4: ``random``, ``reset``, ``faults``, ``link_down``, ``commit``,
+       ``hotspot``, ``port_reset``, ``port_reset_stress``, ``bad_neighbor``
+       and ``stuck_output``
+     - 1 to 50
+     - 1,000
+     - none
+   * - Radix 4: the other 108 pairs of router test and build, without the
+       race tests
+     - 1 to 20
+     - 2,160
+     - ``wdog_neighbor`` seed 20, dragonfly
+   * - Radix 4: the race tests, coverage build
+     - 1 to 20
+     - 120
+     - none
+   * - Switch and output unit: ``random``, ``random_stalls``,
+       ``random_sessions``, ``disc_turn``, ``drain_idle_vc``,
+       ``drain_shared``, ``owed_drain``, ``drain_burst``,
+       ``drain_clear_timer`` and ``reset_discard_tail``
+     - 1 to 50
+     - 1,000
+     - none
+   * - Switch and output unit: the other 24 tests
+     - 1 to 20
+     - 960
+     - ``shown_at_down`` seeds 3 and 7, both builds
+   * - Input buffer: ``random``, ``random_records`` and
+       ``random_sessions``. Route unit: ``random``
+     - 1 to 50
+     - 400
+     - none
+   * - Input buffer and route unit: the other 43 tests
+     - 1 to 20
+     - 1,720
+     - none
+   * - Radix 16: ``random``, ``faults``, ``bad_neighbor`` and
+       ``port_reset_stress``
+     - 1 to 50
+     - 400
+     - none
+   * - Radix 16: the other 40 pairs of router test and build
+     - 1 to 10
+     - 400
+     - none
+
+The sweep made 8,160 runs in all. The register testbench had no sweep.
+
+Every failing seed was run again alone and failed with the same messages
+and figures. The first build of the Clos switch and output testbench for the
+other 24 tests was killed for memory, and the row counts its second build.
+
+``shown_at_down`` fails at seeds 3 and 7 in both builds, in the step that
+drops the link as the last flit of a 9-flit packet is at the pins (step 6 of
+seed 3, step 2 of seed 7). In both the packet behind it is a 1-flit packet
+that has already left the column buffer, and the link stays down for 41
+and 42 cycles. The testbench then reports ``packet 15 behind it not sent whole`` and
+``8 flits taken`` (seed 3, cycle 789) in the cycle the link comes back up,
+before the new session's credits are advertised. The wait that ends each
+step returns once nothing has moved for 40 cycles, and it does not count a
+packet held in the output for the next session, so a link-down of 40 cycles
+or more after the last flit ends the step early. On a scratch copy of the
+testbench that waits 60 cycles after link-up before that wait, seeds 1 to 20
+pass in the dragonfly build and the packet behind leaves whole in the new
+session, so the fault is in the test and not in the design. The test is
+unchanged, and the two seeds are in the README's known issues.
+
+``wdog_neighbor`` still fails at seed 20 of the dragonfly build. The rate
+behind the neighbor sinks was 0.6975 of port rate against 0.7068 with
+credits returned at once, a drop of 1.3% against the test's 1%, with no drain
+and a longest wait of 69 cycles, the same figures as the earlier sweeps. The other
+39 seeds of radix 4 changed the rate by at most 0.5%. The credit loop alone
+moves the rate by about 1% under full load, so the test's reference is kept
+until a change of reference is decided.
+
+We ran the sweep's radix-4 binaries again with the timeout lowered by
+``+wdog_below``:
+
+* At 0 (watchdog off), seeds 1 to 50 of both builds passed except seed 20
+  of the dragonfly build, with the same 0.6975, 0.7068 and 1.3%, so the
+  watchdog plays no part. The longest wait was 123 cycles (Clos, seeds 27
+  and 30).
+* At 150, the test's own value, seeds 1 to 20 of both builds saw no drain and a
+  longest wait of 113 cycles (Clos, seed 8).
+* At 146, seeds 1 to 20 of both builds saw no drain and the same 113 cycles.
+  Seed 20 of the dragonfly build failed its rate check only, as above.
+* At 21 cycles (the zero-load round trip plus the return wait), seeds 1 to 3
+  of both builds drained VCs under full load and discarded good packets, as
+  the watchdog specifies.
 
 The lowest safe ``WDOG_TIMEOUT`` against this router as a neighbor, 150
 cycles in the interface notes (Stuck-output watchdog), rests on an upstream

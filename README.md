@@ -246,15 +246,22 @@ reason, and the sign-off notes give the runs behind it.
   timeout, so they never drain under random traffic, because the model
   cannot predict which packets a drain takes. Drains are covered by the
   directed stuck-output tests and by the switch and output testbench.
-- The radix-16 seed sweep ran on the tree just before the output watchdog
-  change and has not run with it. The radix-4 and unit sweeps of commit
-  a9651db predate the ingress and tx session changes and did not reach seed
-  50 for every test (sign-off notes, Test runs).
+- The seed sweep of commit c74dfd3 ran seeds 1 to 50 only of the main
+  random, fault and reset tests at radix 4 and 16 and of the unit
+  testbenches' random and drain tests. The other tests ran seeds 1 to 20 at
+  radix 4 and in the unit testbenches, and seeds 1 to 10 at radix 16. Radix 64
+  and the register testbench had no sweep (sign-off notes, Test runs).
+- `shown_at_down` of the switch and output testbench fails at seeds 3 and 7
+  in both builds, which are not in `dv/tests.list`. Each step of the test
+  ends once nothing has moved for 40 cycles, so a link-down of 40 cycles or
+  more after the last flit ends it before the packet held in the output for
+  the next session has left. With a longer wait the design sends that packet
+  whole. The test has not been fixed.
 - `wdog_neighbor` fails its own 1% rate check at seed 20 of the dragonfly
   build (listed as `xfail`), because its reference sink returns credits at
   once and the credit loop alone moves the rate by about 1%. No drain is
-  seen. The reference is kept until a change to the same sinks with the
-  watchdog off is decided.
+  seen, and the drop is the same with the watchdog off. The reference is
+  kept until a change to the same sinks with the watchdog off is decided.
 - `make pnr` has laid out only the congestion, port CSR, global CSR and
   switch allocator blocks on the present RTL. The route block was laid out
   before every block gained its own reset stage, and needs a new run.

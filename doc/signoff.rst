@@ -103,46 +103,59 @@ Acceptance runs at radix 64
 ---------------------------
 
 The radix-64 figures come from one ``make accept`` with two jobs on a clean
-clone of commit 57f2592, in which all 32 runs of ``dv/accept.list`` passed.
-The commits after 57f2592 change the testbench, the model, the scripts, the
-layout setup and the documents, but not the RTL. Meanwhile the machine ran two
-layouts and the test runs of other changes at a load of 10 to 16 on 8 cores,
-so each run took 1.0 to 3.8 times its CPU time in wall time.
+clone of commit b1f79f4, in which all 32 runs of ``dv/accept.list`` passed.
+The machine ran a layout, the seed sweep, the test runs of other changes and a
+``make ci`` check at the same time, at a load of 8 to 16 on 8 cores, so the
+wall times below are not those of an idle machine. Every figure in the
+results table is the same as in the earlier run of commit 57f2592, although
+the link arbiter's held pick came between the two.
+
+After b1f79f4 the RTL gained two simulation assertions and nothing else.
+They are ``wait_bound_a`` in the input buffer scheduler and ``claim_bound_a``
+in the output VC allocator, both left out when ``OKR_NO_ASSERT`` is defined.
+The router testbench now follows every good packet of ``bad_neighbor`` to its
+end and prints the packets cut, and it gained the full-load stuck-output
+tests and small changes to other checks. The input buffer testbench gained
+``disc_flood``, and the unit testbenches now share one package.
+``dv/accept.list`` is unchanged. We have not run ``make accept`` on the
+present tree.
 
 .. list-table::
    :header-rows: 1
 
    * - Measure
-     - ``make accept``, commit 57f2592
+     - ``make accept``, commit b1f79f4
    * - Whole target
-     - 1 hour 41 minutes, 7,514 CPU seconds (7,454 user, 60 system)
+     - 1 hour 32 minutes (5,513 s) wall. The CPU time was not recorded.
    * - Builds of the tile library and the testbench top, through the
        compiler cache
-     - 322 s dragonfly, 324 s Clos, 307 CPU seconds each, of which 18 and 20
-       in Verilator
-   * - Largest process, from the ``time`` output
-     - 1.14 GB resident
+     - 958 s dragonfly, 946 s Clos, 386 and 381 CPU seconds, of which 21.0
+       and 20.5 in Verilator
+   * - Largest process
+     - not recorded
    * - Simulation of one run
-     - 18,795 to 63,496 cycles, 91 to 370 CPU seconds, 2 to 13 minutes, 19
-       to 24 MB allocated
+     - 100 to 605 s wall. Cycles, CPU time and memory were not recorded.
    * - Simulation of all 32 runs
-     - 6,900 CPU seconds
+     - 8,922 s wall in sum (4,124 s dragonfly, 4,798 s Clos). The CPU time
+       was not recorded.
    * - Simulation speed, one core per run
-     - 160 to 224 cycles per CPU second
+     - not recorded, because the run kept neither cycles nor CPU time
 
 The hit rate of the compiler cache was not recorded, so the build times do
 not say what a build with an empty cache costs.
 
-``single_9``, ``random`` and ``faults`` passed and give no figure of their
-own. ``bad_neighbor`` checks every port's tx link down counter against the
-model's count of packets cut at the tx pins, but prints no total. What it
-prints is the flits shown at the pins in the first cycle of each link-down:
-10 first, 49 middle, 17 last and 8 single-flit flits in the dragonfly build,
-and 9, 34, 5 and 1 in Clos. A middle or last flit there leaves its packet to
-be cut, and a first or single flit keeps its packet for the next session.
-The testbench saw 17 and 10 kept packets start again whole. The dragonfly
-count is one below its 18 first and single flits, which the run does not
-explain.
+``single_9`` and ``random`` passed and print no figure. ``faults`` prints only
+how many faults of each class it injected (6 to 45 a class). At this commit
+``bad_neighbor`` checks every port's tx link down counter against the model's
+count of packets cut at the tx pins, but prints no total. What it prints is
+the flits shown at the pins in the first cycle of each link-down: 10 first,
+49 middle, 17 last and 8 single-flit flits in the dragonfly build, and 9, 34,
+5 and 1 in Clos. A middle or last flit there leaves its packet to be cut, and
+a first or single flit keeps its packet for the next session. The testbench
+saw 17 and 10 kept packets start again whole. The dragonfly count is one
+below its 18 first and single flits. This may be a packet kept at one
+link-down and shown again at the next, as one was at radix 4, but the
+radix-64 case was not traced.
 
 Formal
 ------

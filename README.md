@@ -104,23 +104,23 @@ what they left out is in the sign-off notes.
 | --- | --- | --- | --- | --- |
 | `make ci` on a clean clone, `JOBS=8`, 8 cores | aims at half an hour | 27 minutes 44 seconds and 119 CPU minutes beside a radix-64 acceptance run and test runs on the same cores, 437 tests with no unexpected failure and 5 expected ones | `make ci` (through `.ci/run`, empty `HOME`) | 64ac522 |
 | Zero-load latency, header in to header out, 1 / 5 / 9 flits, radix 4 and 16, both builds | at most 24 cycles | 17 / 17 / 20 cycles | `make test` (`latency`) | not recorded |
-| The same at radix 64, both builds | at most 24 cycles | 17 / 17 / 20 cycles | `make accept` (`latency`) | 57f2592 |
-| Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 95.0% dragonfly, 98.2% Clos | `make accept` (`throughput`) | 57f2592 |
-| The same with all traffic on one VC | reported | 91.4% in both builds | `make accept` (`throughput_1vc`) | 57f2592 |
-| Bad neighbor at radix 64, 1 packet in 500 damaged in each class under full load | no good packet lost, every bad packet counted once | no good packet lost other than those cut at the tx pins by a link-down, and every counter exact, tx link down included, in both builds. Dragonfly 126,364 and Clos 126,199 packets delivered, 217 to 294 damaged in each class, with 273 and 262 link-downs mid-packet. The run does not report how many packets were cut at the tx pins, which the tx link down counters hold. Each of the 49 middle and 17 last flits (dragonfly) and 34 and 5 (Clos) shown at the pins as a link fell left its packet to be cut. Without the link-down class no good packet was lost, with 126,734 and 126,732 packets delivered | `make accept` (`bad_neighbor`, `bad_neighbor_links_up`) | 57f2592 |
+| The same at radix 64, both builds | at most 24 cycles | 17 / 17 / 20 cycles | `make accept` (`latency`) | b1f79f4 |
+| Accepted throughput, uniform random, 1/5/9 mix, full load, radix 64, 20,000 cycles after 2,000 of warm-up | at least 80% of port rate | 95.0% dragonfly, 98.2% Clos | `make accept` (`throughput`) | b1f79f4 |
+| The same with all traffic on one VC | reported | 91.4% in both builds | `make accept` (`throughput_1vc`) | b1f79f4 |
+| Bad neighbor at radix 64, 1 packet in 500 damaged in each class under full load | no good packet lost, every bad packet counted once | no good packet lost other than those cut at the tx pins by a link-down, and every counter exact, tx link down included, in both builds. Dragonfly 126,364 and Clos 126,199 packets delivered, 217 to 294 damaged in each class, with 273 and 262 link-downs mid-packet. The testbench of this commit does not yet print how many packets were cut at the tx pins, which the tx link down counters hold. Each of the 49 middle and 17 last flits (dragonfly) and 34 and 5 (Clos) shown at the pins as a link fell left its packet to be cut. Without the link-down class no good packet was lost, with 126,734 and 126,732 packets delivered | `make accept` (`bad_neighbor`, `bad_neighbor_links_up`) | b1f79f4 |
 | Stuck output, first discard after the last credit (the limit runs from the cycle the watchdog can start, see the test plan, Router tests) | timeout + 64 = 320 cycles | 269 and 274 cycles at radix 4, 293 at radix 16, seen at `irq_o` | `make test` (`stuck_output`) | not recorded |
 | The same with the link held down, and with the neighbor resuming in mid-drain | 320 cycles | 263 to 274 cycles at radix 4 (both tests), 265 and 271 at radix 16 (`stuck_link_down`, the only one of the two at radix 16) | `make test` (`stuck_link_down`, `stuck_resume`) | not recorded |
 | Stuck output, worst change of the other outputs' rate over 10,000 cycles, radix 4 and 16 | at most 5% | 0.3% at radix 4, 0.7% at radix 16. With the link held down 0.6% at radix 4 and 1.8% at radix 16 | `make test` (`stuck_output`, `stuck_link_down`) | not recorded |
-| Stuck output at radix 64, first discard after the last credit, and the other outputs' rate | 320 cycles, at most 5% | 266 cycles dragonfly, 267 Clos, seen at `irq_o`, and 0.7% in both builds | `make accept` (`stuck_output`) | 57f2592 |
-| The same with the link held down, radix 64 | 320 cycles, at most 5% | 262 cycles and 0.8% dragonfly, 264 cycles and 0.8% Clos | `make accept` (`stuck_link_down`) | 57f2592 |
-| The same with the neighbor resuming in mid-drain, radix 64 | 320 cycles | 266 cycles dragonfly, 267 Clos | `make accept` (`stuck_resume`) | 57f2592 |
+| Stuck output at radix 64, first discard after the last credit, and the other outputs' rate | 320 cycles, at most 5% | 266 cycles dragonfly, 267 Clos, seen at `irq_o`, and 0.7% in both builds | `make accept` (`stuck_output`) | b1f79f4 |
+| The same with the link held down, radix 64 | 320 cycles, at most 5% | 262 cycles and 0.8% dragonfly, 264 cycles and 0.8% Clos | `make accept` (`stuck_link_down`) | b1f79f4 |
+| The same with the neighbor resuming in mid-drain, radix 64 | 320 cycles | 266 cycles dragonfly, 267 Clos | `make accept` (`stuck_resume`) | b1f79f4 |
 | Route around congestion, traffic for the slow group with adaptivity on against off, dragonfly | at least 2 times | 4.97 times at radix 4, 28.0 times at radix 16 | `make test` (`adaptive_detour`) | not recorded |
-| The same at radix 64, one of 32 global ports credited at a quarter of line rate | at least 2 times | 118 times (29.45 against 0.249 flits a cycle) | `make accept` (`adaptive_detour`) | 57f2592 |
-| All 63 other inputs converging on one output at radix 64, 4,000 cycles after 1,000 of warm-up | every packet delivered, no input starved (testbench floor of half the fair share, 31 flits, and at most 4,608 cycles between packets of one input) | output busy every cycle. Least-served input 32 flits dragonfly, 35 Clos. Longest gap 632 cycles dragonfly, 1,182 Clos | `make accept` (`hotspot`) | 57f2592 |
-| All 63 other inputs converging on one output at radix 64, 20,000 cycles, packets per input against the stated share P = T / (NumRows * n) | every input within 4 * sqrt(P) of P (about 62.5 +- 31.6 packets) | seeds 1 to 3 passed in both builds, output busy every cycle. Least and most of the share: dragonfly 0.979 and 1.021, Clos 0.928 and 1.055 | `make accept` (`converge_share`) | 57f2592 |
+| The same at radix 64, one of 32 global ports credited at a quarter of line rate | at least 2 times | 118 times (29.45 against 0.249 flits a cycle) | `make accept` (`adaptive_detour`) | b1f79f4 |
+| All 63 other inputs converging on one output at radix 64, 4,000 cycles after 1,000 of warm-up | every packet delivered, no input starved (testbench floor of half the fair share, 31 flits, and at most 4,608 cycles between packets of one input) | output busy every cycle. Least-served input 32 flits dragonfly, 35 Clos. Longest gap 632 cycles dragonfly, 1,182 Clos | `make accept` (`hotspot`) | b1f79f4 |
+| All 63 other inputs converging on one output at radix 64, 20,000 cycles, packets per input against the stated share P = T / (NumRows * n) | every input within 4 * sqrt(P) of P (about 62.5 +- 31.6 packets) | seeds 1 to 3 passed in both builds, output busy every cycle. Least and most of the share: dragonfly 0.979 and 1.021, Clos 0.928 and 1.055 | `make accept` (`converge_share`) | b1f79f4 |
 | The same at radix 16, 36,000 cycles | as above | seed 1 (in `make test`) and seeds 2 to 5 (`make test SEEDS=1-5`) passed in both builds, every input between 0.911 and 1.128 of its share | `make test` (`converge_share`) | not recorded |
 | Clos up-port load at full load, worst 1,000-cycle slice against the fair share, radix 4 and 16 | within the testbench's 40% | 3% at radix 4, 4% at radix 16 | `make test` (`up_balance`) | not recorded |
-| The same at radix 64 | within the testbench's 40% | 5% | `make accept` (`up_balance`) | 57f2592 |
+| The same at radix 64 | within the testbench's 40% | 5% | `make accept` (`up_balance`) | b1f79f4 |
 | Credit round trip of this router as a downstream, zero load, from a flit at `rx_flit_i` to its credit at `rx_credit_o` | flit i of a packet returned in cycle max(h + 11, t + 6) + i (interface notes, Stuck-output watchdog) | 11, 11 and 14 cycles per flit for 1-, 5- and 9-flit packets, every flit exactly as stated, radix 4 and 16, both builds | `make test` (`credit_round_trip`) | not recorded |
 | Full load on every VC behind sinks that return credits as this router does, `WDOG_TIMEOUT` 150 | no VC drains, wait for a return at most 149 cycles | no drain, no packet lost. Worst wait 96 / 57 cycles dragonfly, 99 / 101 Clos (radix 4 / 16) | `make test` (`wdog_neighbor`) | not recorded |
 | Port ready again after a link-down under full load | none set (testbench bound 8 cycles) | 3 cycles after `link_up_i` falls, no good packet lost | `make test` (`link_flap`) | not recorded |

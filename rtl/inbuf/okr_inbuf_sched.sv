@@ -295,14 +295,7 @@ module okr_inbuf_sched
   localparam int unsigned WaitBound = MaxPktFlits * QueueCount;
   localparam int unsigned WaitW = $clog2(WaitBound + 1);
 
-  logic [QueueCount-1:0] served;
   logic [QueueCount-1:0][WaitW-1:0] wait_q;
-
-  always_comb begin
-    for (int q = 0; q < QueueCount; q++) begin
-      served[q] = issue && issue_queue == QueueIdxW'(q);
-    end
-  end
 
   // A yield cycle holds the count, because the scheduler holds its state then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -310,7 +303,7 @@ module okr_inbuf_sched
       wait_q <= '0;
     end else begin
       for (int q = 0; q < QueueCount; q++) begin
-        if (!req[q] || (served[q] && !yield_i)) begin
+        if (!req[q] || credit_take[q]) begin
           wait_q[q] <= '0;
         end else if (!yield_i && wait_q[q] != WaitW'(WaitBound)) begin
           wait_q[q] <= wait_q[q] + 1'b1;

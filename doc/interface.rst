@@ -230,18 +230,20 @@ reserve and shared sizes are per-port registers with reset values 9 and 184.
 An rx session starts with the first cycle u in which ``link_up_i`` is high and
 ``ready_o`` is high in cycle u + 1. A session ends when ``link_up_i`` falls or
 port reset is set. The link layer must bring a link up only while both ends are
-ready, and take it down when either end drops ready. It may take ``link_up_i``
-low any number of cycles after ``ready_o`` falls, and no new session starts
-until ``link_up_i`` has been low in at least one cycle since the previous
-session ended. A link-down meets this already, but after a session that port
-reset ended, the link layer must take ``link_up_i`` low for at least one cycle
-before the port can start another. The tx keeps the same rule. Port reset ends
-its session in the first cycle of port reset, so ``STATUS`` bit 2 is low from
-the next cycle, while after a link-down it falls two cycles after
-``link_up_i``. Until a new session starts, the tx behaves as with the link
-down, even while ``link_up_i`` stays high. It sends nothing, ignores returns
-and runs the watchdog as outside a session. The tx does not wait for
-``ready_o``.
+ready, and take it down when either end drops ready. After taking ``link_up_i``
+low, the link layer keeps it low for at least two cycles, so that a new link
+never meets the dip of ``ready_o`` that ends the old session. It may take
+``link_up_i`` low any number of cycles after ``ready_o`` falls, and no new
+session starts until ``link_up_i`` has been low in at least one cycle since the
+previous session ended. A link-down meets this already, but after a session
+that port reset ended, the link layer must still take ``link_up_i`` low, for
+the two cycles above, before the port can start another. The tx keeps the same
+rule. Port reset ends its session in the first cycle of port reset, so
+``STATUS`` bit 2 is low from the next cycle, while after a link-down it falls
+two cycles after ``link_up_i``. Until a new session starts, the tx behaves as
+with the link down, even while ``link_up_i`` stays high. It sends nothing,
+ignores returns and runs the watchdog as outside a session. The tx does not
+wait for ``ready_o``.
 
 ``ready_o`` rises when the router is out of reset, the port is not in port
 reset, and no packet that the tx began to discard in port reset is still in the
